@@ -1,0 +1,189 @@
+Microarchitecture
+=================
+
+The seven units of Degu-VLSU are connected in ``dvl_top`` by the channels
+below. Every unit takes the full build parameter set and derives its sizes
+from ``rtl/dvl_params.vh``, so the widths named here (``VL_W``, ``SLOT_W``,
+``LINE_W`` and so on) mean the same in every unit. Encodings are in
+``rtl/dvl_defs.vh``. Age order is modulo ``2**AGE_W`` (``rtl/dvl_func.vh``).
+An op is squashed by a flush of age F when its age is younger than F, and it
+is committed once a commit of age C arrives with its age not younger than C.
+
+Every unit sees ``s_flush_valid`` and ``s_flush_age`` in the same cycle and
+squashes its own state in that cycle. Valid/ready channels follow the AXI
+rule: a valid payload is held until ready, except that a flush may withdraw
+a squashed payload.
+
+Decoded op fields
+-----------------
+
+``dvl_opq`` decodes each micro-op once. The decoded fields travel with the
+op to the other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``mode``
+     - ``DVL_MODE_*``: unit-stride, strided, indexed unordered or ordered,
+       whole-register, mask, fault-only-first
+   * - ``nf``
+     - fields minus one for segment ops, 0 otherwise (also 0 for
+       whole-register ops)
+   * - ``eew``
+     - data element width as log2 bytes (the width field, or SEW for
+       indexed ops, 0 for mask ops)
+   * - ``ieew``
+     - index element width as log2 bytes, indexed ops only
+   * - ``emul``, ``iemul``
+     - log2 of the registers in one field group (data) and in the index
+       group, 0 when fractional. A whole-register op has ``emul`` =
+       log2(NFIELDS)
+   * - ``evl``
+     - effective vector length: vl, NFIELDS x VLENB / EEW for
+       whole-register ops, ceil(vl / 8) for mask ops. Segment ops count
+       segments
+   * - ``vstart``
+     - first element (segment) to access
+   * - ``vm``, ``vta``, ``vma``
+     - mask and policy bits. Whole-register and mask ops are unmasked, and
+       mask loads are tail agnostic
+   * - ``base``, ``stride``
+     - rs1 and rs2
+   * - ``vd`` (``vs3``), ``vs2``, ``v0``
+     - physical register bases
+
+Flat element index
+------------------
+
+Inside an op, element ``e`` of field ``f`` of segment ``s`` has the flat
+index ``s x (nf + 1) + f``, which is also its position in memory order for
+unit-stride ops. Requests, replay slots and store lines name elements by
+flat index. For a non-segment op the flat index is the element index.
+
+Channels
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - from, to
+     - rule
+   * - ``ld_op_*``, ``ld_start``
+     - opq to agen and ldal
+     - opq presents the oldest load that passes the start gate.
+       ``ld_start`` = gate and ``agen_ld_ready`` and ``wbq_ready``. In that
+       cycle agen takes the op, ldal pushes the write-back descriptor and
+       opq frees the load queue entry
+   * - ``st_op_*``
+     - opq to agen
+     - valid/ready. Pass 1 of the oldest store whose pass 1 has not run, or
+       pass 2 of the oldest store once its pass 1 is done.
+       ``st_op_limit`` is evl in pass 1 and the first faulting element k
+       (evl when none) in pass 2
+   * - ``slot_*``
+     - agen and trk
+     - ``slot_alloc_ready`` while the replay ring has a free slot,
+       ``slot_tail`` is its index. On ``slot_alloc_valid`` and ready, trk
+       writes the payload at the tail and advances it. The matching load
+       request carries the same slot index in the same or a later cycle
+   * - ``ldreq_*``
+     - agen to tlb
+     - valid/ready. LINE, MISALIGN and END requests carry a reserved slot
+       and are sent in slot order. PREFETCH carries a page address and no
+       slot, and tlb may drop it
+   * - ``ld_fault_*``
+     - tlb to agen
+     - pulse when a request of op A faults in T2. agen stops generating
+       A and closes it with an END slot if its last slot is not yet out
+   * - ``tk_*``
+     - tlb to trk
+     - valid/ready. Exactly one per reserved slot, in any order. LIVE with
+       the physical line and the non-idempotent bit, FAULT with its cause,
+       DEAD for a squashed or cancelled request, END for no access
+   * - ``ld_ar_*``, ``ld_r_*``
+     - trk and axi
+     - read request (line, or one element when ``ld_ar_single``) with ID =
+       tracker index, and read beats with an error bit for SLVERR or DECERR
+   * - ``wb_*``
+     - trk to ldal
+     - valid/ready. The head slot as items in order. A LIVE slot gives one
+       item per beat that holds an active byte, in beat order, each after
+       its beat arrived. FAULT, DEAD and END slots give one item with no
+       data. ``wb_beat_last`` marks the last item of a slot, after which
+       trk advances the head and releases the buffer reference
+   * - ``cancel_*``
+     - ldal to agen, tlb, trk
+     - pulse when the head reaches the first faulting slot of op A (FAULT
+       fill, error beat or trim point). agen stops A, tlb and trk turn the
+       requests of A they still hold into DEAD fills, and trk marks every
+       tracker in flight no-merge
+   * - ``ld_cpl_*``
+     - ldal to opq
+     - valid/ready load completion, in load order
+   * - ``streq_*``
+     - agen to tlb
+     - valid/ready store-port requests, in element order, with the same
+       payload fields as a replay slot. ``streq_vend`` is the address of the
+       last active byte. The last request of a pass has ``streq_last``
+   * - ``p1_*``
+     - tlb to opq
+     - one result per pass-1 request, in order: fault and cause, first
+       element, the active byte range and the signature bit of the
+       physical line
+   * - ``sq_sig_*``
+     - opq to tlb
+     - per store queue entry: valid (pass 1 done, not completed), age and
+       physical-line signature
+   * - ``sp_*``
+     - tlb to stb
+     - valid/ready pass-2 lines in order: LIVE with the physical line,
+       FAULT with its cause, END for no access, and ``sp_last``
+   * - ``sth_*``
+     - opq to stb
+     - the oldest store and whether it is committed
+   * - ``st_aw_*``, ``st_w_*``, ``st_b_*``
+     - stb and axi
+     - one store transaction: a line, two consecutive lines
+       (``st_aw_two``) or one element (``st_aw_single``), its data beats in
+       order, and its response with an error bit
+   * - ``st_cpl_*``
+     - stb to opq
+     - valid/ready completion of the oldest store, with an AXI error or
+       pass-2 fault. opq adds a pass-1 fault. The handshake is also
+       ``st_done`` to trk, which marks every tracker in flight no-merge
+   * - ``idle``
+     - every unit
+     - the unit holds no op, request, walk or transaction
+
+Replay slot payload
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``last``
+     - the last slot of the op
+   * - ``kind``
+     - LINE, MISALIGN or END
+   * - ``elem``
+     - flat index of the first element covered. For END, the op's evl in
+       flat elements
+   * - ``ofs``
+     - line offset of the first byte of ``elem``
+   * - ``map``
+     - contiguous modes: active byte mask of the line. Strided and indexed
+       modes: ``RUN_MAX`` entries of 7 bits, entry i at bits 7i+6 to 7i, each
+       a valid bit over a line offset, for flat element ``elem`` + i
+   * - ``count``
+     - flat elements covered from ``elem``, inactive ones included
+   * - ``vline``
+     - virtual address of the line, bits 63 to 6
+
+A run never spans a page, and the elements of one slot lie in
+non-decreasing beat order, so a beat error always falls after every element
+written from earlier beats.

@@ -1,0 +1,23 @@
+// derived sizes, included by every unit after its parameter list
+localparam DATA_W = 64 * NLANES;
+localparam ROW_BYTES = 8 * NLANES;
+localparam ROWS = VLEN / (64 * NLANES);
+localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+localparam VLENB = VLEN / 8;
+localparam VL_W = $clog2(VLEN) + 1;
+localparam SLOT_W = $clog2(NRP);
+localparam TRK_W = (NTRK > 1) ? $clog2(NTRK) : 1;
+localparam LQ_W = (LQ_DEPTH > 1) ? $clog2(LQ_DEPTH) : 1;
+localparam SQ_W = (SQ_DEPTH > 1) ? $clog2(SQ_DEPTH) : 1;
+localparam WBQ_W = (WBQ_DEPTH > 1) ? $clog2(WBQ_DEPTH) : 1;
+localparam WALK_W = (NWALK > 1) ? $clog2(NWALK) : 1;
+localparam PARK_W = (NPARK > 1) ? $clog2(NPARK) : 1;
+localparam BEAT_BYTES = AXI_DATA_W / 8;
+localparam BEATS = 64 / BEAT_BYTES;
+localparam BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+localparam AXI_SIZE = $clog2(BEAT_BYTES);
+localparam LINE_W = PA_W - 6;
+localparam SIG_IDX_W = $clog2(SIG_W);
+localparam RUN_MAX = 8;
+localparam MAP_W = 64;
+localparam COUNT_W = 7;
