@@ -1,0 +1,115 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+MAKEFLAGS += --no-builtin-rules --output-sync=target
+
+# yosys hangs in abc when TMPDIR is long
+export TMPDIR := /tmp
+
+CONFIGS := server edge x_small x_large x_wide x_narrow
+ELAB_CONFIGS := server edge
+SYNTH_CFG ?= server
+
+RTL ?= rtl
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 300
+
+# units whose mutant rows run in ci, space separated (opq agen tlb trk ldal stb axi)
+MUTANT_UNITS ?=
+
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+STA ?= sta
+
+VERILATOR_LINT := $(VERILATOR) --lint-only --quiet-stats -Wall --top-module dvl_top -I$(RTL)
+VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -j 0 \
+	--x-assign unique --x-initial unique --top-module dvl_tb_top -I$(RTL)
+
+# asap7 slow corner, rvt
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+	SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
+SYNTH_DIR := $(BUILD)/synth
+
+.PHONY: all lint elab test perf model synth mutants tb clean
+
+all: lint elab test
+
+# lint
+
+LINT_TARGETS := $(CONFIGS:%=lint-verilator-%) $(CONFIGS:%=lint-slang-%) lint-checkers
+.PHONY: $(LINT_TARGETS)
+
+lint: $(LINT_TARGETS)
+	@echo "lint: $(words $(LINT_TARGETS)) steps clean"
+
+$(CONFIGS:%=lint-verilator-%): lint-verilator-%:
+	$(VERILATOR_LINT) -F $(RTL)/dvl_$*.f $(RTL)/dvl_lint.vlt
+
+$(CONFIGS:%=lint-slang-%): lint-slang-%:
+	$(SLANG) -q -Wextra -Werror -F $(RTL)/dvl_$*.f --top dvl_top
+
+lint-checkers:
+	@test -n "$(wildcard dv/checkers/*.sv)" || { echo "lint: no checkers in dv/checkers"; exit 1; }
+	$(VERILATOR_LINT) --assert -F $(RTL)/dvl_server.f $(RTL)/dvl_lint.vlt $(wildcard dv/checkers/*.vlt) \
+		$(sort $(wildcard dv/checkers/*.sv))
+
+# elaboration checks
+
+ELAB_TARGETS := $(ELAB_CONFIGS:%=elab-%)
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(PYTHON) scripts/elab.py --yosys $(YOSYS) --config $(RTL)/dvl_$*.f --log $(BUILD)/elab/$*.log
+
+# simulation
+
+tb:
+	@test -n "$(CFG)" || { echo "tb: set CFG"; exit 1; }
+	@test -f dv/tb.f || { echo "tb: dv/tb.f is missing"; exit 1; }
+	$(VERILATOR_TB) -F $(RTL)/dvl_$(CFG).f -F dv/tb.f $(RTL)/dvl_lint.vlt --Mdir $(or $(TB_DIR),$(BUILD)/tb_$(CFG))
+
+test:
+	$(PYTHON) scripts/regress.py --list dv/tests/regress.txt --known dv/tests/known_issues.txt \
+		--rtl $(RTL) --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --tally $(BUILD)/logs/tally.txt
+
+perf:
+	$(PYTHON) scripts/regress.py --list dv/tests/perf.txt --known dv/tests/known_issues.txt \
+		--rtl $(RTL) --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --perf $(BUILD)/perf/results.txt
+
+model:
+	dv/murphi/run.sh $(BUILD)/murphi
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
+		--timeout $(MUTANT_TIMEOUT) $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
+
+# synthesis and timing, slow corner
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)/lib
+	for name in $(ASAP7_LIBS); do \
+		source=$$(ls $(ASAP7_LIB_DIR)/asap7sc7p5t_$$name.lib*); \
+		zcat -f $$source > $(SYNTH_DIR)/lib/$$name.lib; \
+	done
+	SYNTH_FILELIST=$(RTL)/dvl_$(SYNTH_CFG).f SYNTH_DIR=$(SYNTH_DIR) \
+		SYNTH_LIBS="$(ASAP7_LIBS:%=$(SYNTH_DIR)/lib/%.lib)" \
+		$(YOSYS) -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl > /dev/null
+	SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(ASAP7_LIBS:%=$(SYNTH_DIR)/lib/%.lib)" \
+		$(STA) -no_init -exit syn/sta.tcl | tee $(SYNTH_DIR)/sta.log
+	cat $(SYNTH_DIR)/stat.txt $(SYNTH_DIR)/timing.txt > $(SYNTH_DIR)/report.txt
+	@grep -q "^setup slack met" $(SYNTH_DIR)/timing.txt || { echo "synth: setup slack negative or not reported"; exit 1; }
+	@echo "synth: report in $(SYNTH_DIR)/report.txt"
+
+clean:
+	rm -rf $(BUILD)
+
+print-%:
+	@echo $($*)

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+
+# verilator's own runtime notices, printed after the testbench's last line
+SIM_NOTICE = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|Verilator: )")
+
+
+def read_list(path, need_reason=False):
+    entries = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if len(fields) < 3 or not fields[2].isdigit() or (need_reason and len(fields) < 4):
+                sys.exit(f"{path}:{number}: malformed line: {text.strip()}")
+            entries.append(fields)
+    return entries
+
+
+def build(config, rtl, tb_dir, log_path):
+    command = ["make", "--no-print-directory", "tb", f"CFG={config}", f"RTL={rtl}", f"TB_DIR={tb_dir}"]
+    with open(log_path, "w") as log:
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    return result.returncode == 0 and os.access(os.path.join(tb_dir, "Vdvl_tb_top"), os.X_OK)
+
+
+def last_line(log_path):
+    with open(log_path, errors="replace") as log:
+        lines = [line.strip() for line in log if line.strip() and not SIM_NOTICE.match(line)]
+    return lines[-1] if lines else ""
+
+
+def run(binary, test, seed, plusargs, log_path, timeout):
+    command = [binary, f"+TEST={test}", f"+SEED={seed}", f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2", "+verilator+quiet"] + plusargs
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", f"wall-clock limit of {timeout} s", time.monotonic() - start
+    seconds = time.monotonic() - start
+    final = last_line(log_path)
+    if code < 0:
+        return "crash", f"killed by signal {-code}", seconds
+    if code != 0:
+        return "fail", f"exit {code}, last line '{final}'", seconds
+    if final != "TEST PASSED":
+        return "fail", f"last line '{final}'", seconds
+    return "pass", "", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--tally")
+    parser.add_argument("--perf")
+    args = parser.parse_args()
+
+    entries = read_list(args.list)
+    known = {tuple(fields[:3]): " ".join(fields[3:]) for fields in read_list(args.known, need_reason=True)}
+    logs = os.path.join(args.build, "logs")
+    os.makedirs(logs, exist_ok=True)
+
+    # builds, one per configuration in the list
+    built = {}
+    for config in sorted({fields[0] for fields in entries}):
+        if not os.path.exists(os.path.join(args.rtl, f"dvl_{config}.f")):
+            print(f"BUILD FAIL {config}: no {args.rtl}/dvl_{config}.f")
+            built[config] = False
+            continue
+        log_path = os.path.join(logs, f"build_{config}.log")
+        built[config] = build(config, args.rtl, os.path.join(args.build, f"tb_{config}"), log_path)
+        print(f"BUILD {'ok  ' if built[config] else 'FAIL'} {config} (log {log_path})", flush=True)
+
+    # runs
+    jobs = []
+    names = set()
+    for fields in entries:
+        config, test, seed = fields[:3]
+        name = f"{config}.{test}.{seed}"
+        suffix = 1
+        while name in names:
+            suffix += 1
+            name = f"{config}.{test}.{seed}.{suffix}"
+        names.add(name)
+        jobs.append((fields, os.path.join(logs, name + ".log")))
+
+    def work(job):
+        fields, log_path = job
+        if not built[fields[0]]:
+            return "fail", "build failed", 0.0
+        binary = os.path.join(args.build, f"tb_{fields[0]}", "Vdvl_tb_top")
+        return run(binary, fields[1], fields[2], fields[3:], log_path, args.timeout)
+
+    passed = failed = known_count = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(work, job): job for job in jobs}
+        for future in concurrent.futures.as_completed(futures):
+            fields, log_path = futures[future]
+            status, detail, seconds = future.result()
+            line = " ".join(fields)
+            reason = known.get(tuple(fields[:3]))
+            if reason is not None:
+                known_count += 1
+                if status == "pass":
+                    print(f"KNOWN ISSUE NOW PASSES {line} ({seconds:.1f} s), listed as: {reason}")
+                else:
+                    print(f"KNOWN ISSUE {line}: {status}, {detail} (log {log_path}), listed as: {reason}")
+            elif status == "pass":
+                passed += 1
+                print(f"PASS {line} ({seconds:.1f} s)")
+            else:
+                failed += 1
+                print(f"FAIL {line}: {status}, {detail} (log {log_path})")
+            sys.stdout.flush()
+
+    if args.perf:
+        os.makedirs(os.path.dirname(args.perf) or ".", exist_ok=True)
+        with open(args.perf, "w") as out:
+            for fields, log_path in jobs:
+                if not os.path.exists(log_path):
+                    continue
+                out.write(f"# {' '.join(fields)}\n")
+                with open(log_path, errors="replace") as log:
+                    out.writelines(text for text in log if text.startswith("PERF "))
+        print(f"perf lines collected in {args.perf}")
+
+    if not jobs:
+        print(f"no test listed in {args.list}")
+    print(f"known issues: {known_count} (listed in {args.known})")
+    print(f"{passed} passed, {failed} failed")
+    if args.tally:
+        with open(args.tally, "w") as out:
+            out.write(f"{passed} {failed} {known_count}\n")
+    return 0 if jobs and failed == 0 and passed + known_count > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
