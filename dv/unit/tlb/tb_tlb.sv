@@ -1,0 +1,1220 @@
+`include "dvl_defs.vh"
+
+module tb_tlb #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
+    parameter NTRK = 64,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter WBQ_DEPTH = 8,
+    parameter NRP = 128,
+    parameter TLB_SETS = 16,
+    parameter TLB_WAYS = 4,
+    parameter TLB_SP = 8,
+    parameter NWALK = 2,
+    parameter NADDR = 4,
+    parameter NPARK = 8,
+    parameter PA_W = 48,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter SIG_W = 32,
+    parameter SEED = 1
+);
+
+  `include "dvl_params.vh"
+  `include "dvl_func.vh"
+
+  typedef longint unsigned u64;
+
+  // dut signals
+  logic clk = 0;
+  logic rst = 1;
+  logic s_flush_valid = 0;
+  logic [AGE_W-1:0] s_flush_age = 0;
+  logic s_commit_valid = 0;
+  logic [AGE_W-1:0] s_commit_age = 0;
+  logic cancel_valid = 0;
+  logic [AGE_W-1:0] cancel_age = 0;
+  logic ldreq_valid = 0;
+  logic ldreq_ready;
+  logic [AGE_W-1:0] ldreq_age = 0;
+  logic [`DVL_REQ_W-1:0] ldreq_kind = 0;
+  logic [63:0] ldreq_vaddr = 0;
+  logic [SLOT_W-1:0] ldreq_slot = 0;
+  logic ld_fault_valid;
+  logic [AGE_W-1:0] ld_fault_age;
+  logic tk_valid;
+  logic tk_ready = 1;
+  logic [AGE_W-1:0] tk_age;
+  logic [SLOT_W-1:0] tk_slot;
+  logic [`DVL_FILL_W-1:0] tk_fill;
+  logic [`DVL_CAUSE_W-1:0] tk_cause;
+  logic [LINE_W-1:0] tk_line;
+  logic tk_ni;
+  logic [SQ_DEPTH-1:0] sq_sig_valid = 0;
+  logic [SQ_DEPTH*AGE_W-1:0] sq_sig_age = 0;
+  logic [SQ_DEPTH*SIG_W-1:0] sq_sig = 0;
+  logic streq_valid = 0;
+  logic streq_ready;
+  logic [AGE_W-1:0] streq_age = 0;
+  logic [SQ_W-1:0] streq_sq = 0;
+  logic streq_pass2 = 0;
+  logic [`DVL_REQ_W-1:0] streq_kind = 0;
+  logic streq_last = 0;
+  logic [63:0] streq_vaddr = 0;
+  logic [63:0] streq_vend = 0;
+  logic [VL_W-1:0] streq_elem = 0;
+  logic [5:0] streq_ofs = 0;
+  logic [MAP_W-1:0] streq_map = 0;
+  logic [COUNT_W-1:0] streq_count = 0;
+  logic p1_valid;
+  logic [SQ_W-1:0] p1_sq;
+  logic p1_last;
+  logic p1_fault;
+  logic [`DVL_CAUSE_W-1:0] p1_cause;
+  logic [VL_W-1:0] p1_elem;
+  logic [63:0] p1_tval;
+  logic [63:0] p1_va_lo;
+  logic [63:0] p1_va_hi;
+  logic [SIG_IDX_W-1:0] p1_sig_idx;
+  logic sp_valid;
+  logic sp_ready = 1;
+  logic [AGE_W-1:0] sp_age;
+  logic [`DVL_FILL_W-1:0] sp_fill;
+  logic [`DVL_CAUSE_W-1:0] sp_cause;
+  logic [LINE_W-1:0] sp_line;
+  logic sp_ni;
+  logic sp_last;
+  logic [VL_W-1:0] sp_elem;
+  logic [5:0] sp_ofs;
+  logic [MAP_W-1:0] sp_map;
+  logic [COUNT_W-1:0] sp_count;
+  logic [63:0] sp_vaddr;
+  logic s_sfence_valid = 0;
+  logic s_sfence_ready;
+  logic s_sfence_rs1_valid = 0;
+  logic [63:0] s_sfence_vaddr = 0;
+  logic s_sfence_rs2_valid = 0;
+  logic [`DVL_ASID_W-1:0] s_sfence_asid = 0;
+  logic [3:0] csr_satp_mode = `DVL_SATP_SV39;
+  logic [`DVL_ASID_W-1:0] csr_asid = 1;
+  logic [1:0] csr_priv = `DVL_PRIV_S;
+  logic csr_sum = 0;
+  logic csr_mxr = 0;
+  logic m_ptw_req_valid;
+  logic m_ptw_req_ready = 1;
+  logic [WALK_W-1:0] m_ptw_req_id;
+  logic [`DVL_VPN_W-1:0] m_ptw_req_vpn;
+  logic m_ptw_rsp_valid = 0;
+  logic [WALK_W-1:0] m_ptw_rsp_id = 0;
+  logic [1:0] m_ptw_rsp_status = 0;
+  logic [63:0] m_ptw_rsp_pte = 0;
+  logic [1:0] m_ptw_rsp_level = 0;
+  logic s_apb_psel = 0;
+  logic s_apb_penable = 0;
+  logic s_apb_pwrite = 0;
+  logic [`DVL_APB_ADDR_W-1:0] s_apb_paddr = 0;
+  logic [31:0] s_apb_pwdata = 0;
+  logic [31:0] s_apb_prdata;
+  logic s_apb_pready;
+  logic s_apb_pslverr;
+  logic idle;
+
+  dvl_tlb #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) dut (.*);
+
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // page table model
+
+  typedef struct {
+    bit [1:0] status;
+    u64 pte;
+    bit [1:0] level;
+  } walk_t;
+
+  u64 table4k[u64];
+  u64 table2m[u64];
+  u64 table1g[u64];
+  bit [1:0] fault4k[u64];
+
+  function automatic u64 make_pte(u64 ppn, bit r, bit w, bit x, bit u, bit g, bit a, bit d);
+    return (ppn << 10) | (u64'(d) << 7) | (u64'(a) << 6) | (u64'(g) << 5) | (u64'(u) << 4) | (u64'(x) << 3)
+        | (u64'(w) << 2) | (u64'(r) << 1) | 64'd1;
+  endfunction
+
+  function automatic walk_t walk_lookup(u64 vpn);
+    walk_t result;
+    result.status = `DVL_PTW_OK;
+    result.pte = 0;
+    result.level = 0;
+    if (fault4k.exists(vpn)) begin
+      result.status = fault4k[vpn];
+    end else if (table1g.exists(vpn >> 18)) begin
+      result.pte = table1g[vpn>>18];
+      result.level = 2;
+    end else if (table2m.exists(vpn >> 9)) begin
+      result.pte = table2m[vpn>>9];
+      result.level = 1;
+    end else if (table4k.exists(vpn)) begin
+      result.pte = table4k[vpn];
+    end else begin
+      result.status = `DVL_PTW_PAGE_FAULT;
+    end
+    return result;
+  endfunction
+
+  // attribute regions, reference copy
+  bit region_en[8];
+  bit region_ni[8];
+  bit region_noload[8];
+  bit region_nostore[8];
+  int region_size[8];
+  u64 region_base[8];
+
+  function automatic bit [2:0] ref_attr(u64 pa);
+    bit [2:0] bits = 0;
+    for (int n = 0; n < 8; n++)
+      if (region_en[n] && ((pa >> region_size[n]) == (region_base[n] >> region_size[n])))
+        bits |= {region_nostore[n], region_noload[n], region_ni[n]};
+    return bits;
+  endfunction
+
+  // signature index of a physical line
+  function automatic int ref_sig(u64 line);
+    int idx = 0;
+    u64 rest = line & ((u64'(1) << LINE_W) - 1);
+    while (rest != 0) begin
+      idx ^= int'(rest & ((u64'(1) << SIG_IDX_W) - 1));
+      rest >>= SIG_IDX_W;
+    end
+    return idx;
+  endfunction
+
+  typedef struct {
+    bit fault;
+    bit [4:0] cause;
+    u64 line;
+    bit ni;
+  } xlate_t;
+
+  function automatic xlate_t ref_translate(u64 va, bit store);
+    xlate_t r;
+    walk_t walk;
+    u64 ppn;
+    u64 pa;
+    u64 mask;
+    bit [2:0] attr;
+    bit [4:0] page_cause = store ? `DVL_CAUSE_ST_PAGE : `DVL_CAUSE_LD_PAGE;
+    bit [4:0] access_cause = store ? `DVL_CAUSE_ST_ACCESS : `DVL_CAUSE_LD_ACCESS;
+    bit r_ok;
+    r.fault = 0;
+    r.cause = 0;
+    r.line = 0;
+    r.ni = 0;
+    if (csr_satp_mode == `DVL_SATP_BARE || csr_priv == `DVL_PRIV_M) begin
+      pa = va;
+    end else begin
+      longint sva = longint'(va);
+      int top = (csr_satp_mode == `DVL_SATP_SV39) ? 39 : 48;
+      if (((sva <<< (64 - top)) >>> (64 - top)) != sva) begin
+        r.fault = 1;
+        r.cause = page_cause;
+        return r;
+      end
+      walk = walk_lookup((va >> 12) & 64'hf_ffff_ffff);
+      if (walk.status != `DVL_PTW_OK) begin
+        r.fault = 1;
+        r.cause = (walk.status == `DVL_PTW_PAGE_FAULT) ? page_cause : access_cause;
+        return r;
+      end
+      if (store) r_ok = walk.pte[2] && walk.pte[1];
+      else r_ok = walk.pte[1] || (walk.pte[3] && csr_mxr);
+      if (!r_ok || !walk.pte[6] || (store && !walk.pte[7]) || (walk.pte[4] && csr_priv == `DVL_PRIV_S && !csr_sum)
+          || (!walk.pte[4] && csr_priv == `DVL_PRIV_U)) begin
+        r.fault = 1;
+        r.cause = page_cause;
+        return r;
+      end
+      ppn = (walk.pte >> 10) & 64'hfff_ffff_ffff;
+      mask = (u64'(1) << (9 * walk.level)) - 1;
+      ppn = (ppn & ~mask) | ((va >> 12) & mask);
+      pa = (ppn << 12) | (va & 12'hfff);
+    end
+    if ((pa >> PA_W) != 0) begin
+      r.fault = 1;
+      r.cause = access_cause;
+      return r;
+    end
+    attr = ref_attr(pa);
+    if ((!store && attr[1]) || (store && attr[2])) begin
+      r.fault = 1;
+      r.cause = access_cause;
+      return r;
+    end
+    r.line = pa >> 6;
+    r.ni = attr[0];
+    return r;
+  endfunction
+
+  // load requests in flight, by slot
+
+  typedef struct {
+    bit [AGE_W-1:0] age;
+    bit [1:0] kind;
+    u64 va;
+    longint kill_cycle;
+    bit has_expect;
+    u64 expect_line;
+    longint sent;
+  } load_t;
+
+  load_t ld_todo[$];
+  load_t ld_open[int];
+  bit slot_used[int];
+  int loads_done = 0;
+  int dead_seen = 0;
+  int park_sig_seen = 0;
+
+  function automatic int free_slot();
+    int start = $urandom_range(0, NRP - 1);
+    for (int i = 0; i < NRP; i++) begin
+      int s = (start + i) % NRP;
+      if (!slot_used.exists(s)) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit push_load(bit [AGE_W-1:0] age, bit [1:0] kind, u64 va);
+    load_t l;
+    int s;
+    l.age = age;
+    l.kind = kind;
+    l.va = va;
+    l.kill_cycle = -1;
+    l.has_expect = 0;
+    l.expect_line = 0;
+    l.sent = -1;
+    ld_todo.push_back(l);
+    return 1;
+  endfunction
+
+  // store requests in order
+  typedef struct {
+    bit [AGE_W-1:0] age;
+    bit pass2;
+    bit [1:0] kind;
+    u64 va;
+    u64 vend;
+    int elem;
+    int sq;
+    bit last;
+    longint kill_cycle;
+  } store_t;
+
+  store_t st_todo[$];
+  store_t p1_expect[$];
+  store_t sp_expect[$];
+  int stores_done = 0;
+
+  // fake store queue for signature parking
+  bit [AGE_W-1:0] sq_age_model[SQ_DEPTH];
+  bit [SIG_W-1:0] sq_sig_model[SQ_DEPTH];
+  bit [SQ_DEPTH-1:0] sq_valid_prev = 0;
+
+  // walker model
+  typedef struct {
+    int id;
+    longint due;
+    walk_t result;
+  } pending_t;
+
+  pending_t walks[$];
+  bit walker_hold = 0;
+  int walk_lat_max = 20;
+  int ready_pct = 80;
+  int walks_done = 0;
+
+  // tk monitor state
+  bit tk_new = 1;
+  bit sp_new = 1;
+  longint tk_first = 0;
+  longint sp_first = 0;
+  longint last_table_write = -100;
+
+  always @(posedge clk) if (s_apb_psel && s_apb_penable && s_apb_pwrite) last_table_write = cycle;
+  int flushes = 0;
+  int multi_flushes = 0;
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && !rst) begin
+      if (ldreq_valid && ldreq_ready) $display("%0d ldreq slot %0d kind %0d va %h age %0d", cycle, ldreq_slot, ldreq_kind, ldreq_vaddr, ldreq_age);
+      if (tk_valid && tk_ready) $display("%0d tk slot %0d fill %0d cause %0d line %h", cycle, tk_slot, tk_fill, tk_cause, tk_line);
+      if (m_ptw_req_valid && m_ptw_req_ready) $display("%0d walk req id %0d vpn %h", cycle, m_ptw_req_id, m_ptw_req_vpn);
+      if (m_ptw_rsp_valid) $display("%0d walk rsp id %0d status %0d pte %h level %0d", cycle, m_ptw_rsp_id, m_ptw_rsp_status, m_ptw_rsp_pte, m_ptw_rsp_level);
+      if (dut.ld_park) $display("%0d park entry %0d walk %0d id %0d noslot %0d sig %b ready %0d", cycle, dut.l2_entry_reg, dut.ld_park_walk, dut.ld_park_walk_id, dut.ld_park_noslot, dut.ld_park_sig, dut.ld_park_ready);
+      if (dut.take_release) $display("%0d release entry %0d fault %0d", cycle, dut.release_index, dut.release_fault);
+    end
+    cycle <= cycle + 1;
+    if (!rst && dut.ld_flush_all) multi_flushes++;
+    if (!rst && dut.st_flush_all) multi_flushes++;
+  end
+
+  // load driver, acting as agen
+  load_t ld_cur;
+
+  function automatic bit load_killed_now(bit [AGE_W-1:0] age);
+    return (s_flush_valid && age_younger(age, s_flush_age)) || (cancel_valid && cancel_age == age);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ldreq_valid <= 0;
+    end else begin
+      automatic bit open = !ldreq_valid;
+      if (ldreq_valid && ldreq_ready) begin
+        automatic load_t l = ld_cur;
+        if (load_killed_now(l.age)) l.kill_cycle = cycle;
+        if (l.kind != `DVL_REQ_PREFETCH) begin
+          l.sent = cycle;
+          ld_open[int'(ldreq_slot)] = l;
+        end else begin
+          slot_used.delete(int'(ldreq_slot));
+        end
+        open = 1;
+      end else if (ldreq_valid && load_killed_now(ld_cur.age)) begin
+        slot_used.delete(int'(ldreq_slot));
+        open = 1;
+      end
+      if (open) begin
+        automatic int s = free_slot();
+        if (ld_todo.size() > 0 && s >= 0 && $urandom_range(0, 99) < 85) begin
+          ld_cur = ld_todo.pop_front();
+          ldreq_valid <= 1;
+          ldreq_age <= ld_cur.age;
+          ldreq_kind <= ld_cur.kind;
+          ldreq_vaddr <= ld_cur.va;
+          ldreq_slot <= SLOT_W'(s);
+          slot_used[s] = 1;
+        end else begin
+          ldreq_valid <= 0;
+        end
+      end
+      tk_ready <= ($urandom_range(0, 99) < ready_pct);
+      sp_ready <= ($urandom_range(0, 99) < ready_pct);
+    end
+  end
+
+  // load monitor
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (tk_valid && tk_new) tk_first = cycle;
+      if (tk_valid && tk_new) begin
+        // first cycle of this output: the t2 decision was last cycle
+        if (tk_fill == `DVL_FILL_FAULT && tk_cause != `DVL_CAUSE_LD_MISALIGN) begin
+          if (!(ld_fault_valid && ld_fault_age == tk_age)) fail($sformatf("no ld_fault pulse for slot %0d", tk_slot));
+        end else if (ld_fault_valid) begin
+          fail("ld_fault pulse without a fault output");
+        end
+        if (tk_fill == `DVL_FILL_LIVE && ld_open.exists(int'(tk_slot))) begin
+          automatic int idx = ref_sig(u64'(tk_line));
+          for (int q = 0; q < SQ_DEPTH; q++)
+            if (sq_valid_prev[q] && age_younger(ld_open[int'(tk_slot)].age, sq_age_model[q]) && sq_sig_model[q][idx])
+              fail($sformatf("slot %0d went out past older store %0d on signature %0d", tk_slot, q, idx));
+        end
+      end else if (ld_fault_valid && !(tk_valid && tk_new)) begin
+        fail("ld_fault pulse without a new output");
+      end
+      if (tk_valid && tk_ready) begin
+        automatic int s = int'(tk_slot);
+        checks++;
+        if (!ld_open.exists(s)) begin
+          fail($sformatf("tk output for unknown slot %0d", s));
+        end else begin
+          automatic load_t l = ld_open[s];
+          automatic bit killed = (l.kill_cycle >= 0) && (l.kill_cycle < cycle);
+          if (tk_age != l.age) fail($sformatf("slot %0d age %0d, expected %0d", s, tk_age, l.age));
+          if (killed) begin
+            if (tk_fill != `DVL_FILL_DEAD) fail($sformatf("slot %0d killed at %0d but fill %0d", s, l.kill_cycle, tk_fill));
+            dead_seen++;
+          end else if (tk_fill == `DVL_FILL_DEAD) begin
+            if (l.kill_cycle < 0) fail($sformatf("slot %0d dead without a flush or cancel", s));
+            dead_seen++;
+          end else if (l.kind == `DVL_REQ_MISALIGN) begin
+            if (tk_fill != `DVL_FILL_FAULT || tk_cause != `DVL_CAUSE_LD_MISALIGN)
+              fail($sformatf("slot %0d misaligned: fill %0d cause %0d", s, tk_fill, tk_cause));
+          end else if (l.kind == `DVL_REQ_END) begin
+            if (tk_fill != `DVL_FILL_END) fail($sformatf("slot %0d end: fill %0d", s, tk_fill));
+          end else begin
+            automatic xlate_t x = ref_translate(l.va, 0);
+            if (l.has_expect) begin
+              x.fault = 0;
+              x.line = l.expect_line;
+            end
+            if (x.fault) begin
+              if (tk_fill != `DVL_FILL_FAULT || tk_cause != x.cause)
+                fail($sformatf("slot %0d va %h: fill %0d cause %0d, expected fault %0d", s, l.va, tk_fill, tk_cause,
+                               x.cause));
+            end else begin
+              // a table write may land between the decision and this check
+              automatic bit ni_known = !l.has_expect && (tk_first > last_table_write + 1);
+              if (tk_fill != `DVL_FILL_LIVE || u64'(tk_line) != x.line || (ni_known && tk_ni != x.ni))
+                fail($sformatf("slot %0d va %h: fill %0d line %h ni %0d, expected line %h ni %0d (cause %0d)", s,
+                               l.va, tk_fill, tk_line, tk_ni, x.line, x.ni, tk_cause));
+            end
+          end
+          ld_open.delete(s);
+          slot_used.delete(s);
+          loads_done++;
+        end
+      end
+      tk_new <= !tk_valid || tk_ready;
+      sq_valid_prev <= sq_sig_valid;
+    end else begin
+      tk_new <= 1;
+    end
+  end
+
+  // store driver and monitors
+  store_t st_cur;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      streq_valid <= 0;
+    end else begin
+      begin
+        automatic bit open = !streq_valid;
+        if (streq_valid && streq_ready) begin
+          automatic store_t t = st_cur;
+          if (s_flush_valid && age_younger(t.age, s_flush_age)) t.kill_cycle = cycle;
+          if (t.pass2) sp_expect.push_back(t);
+          else p1_expect.push_back(t);
+          open = 1;
+        end else if (streq_valid && s_flush_valid && age_younger(st_cur.age, s_flush_age)) begin
+          open = 1;
+        end
+        if (open) begin
+          if (st_todo.size() > 0 && $urandom_range(0, 99) < 80) begin
+            st_cur = st_todo.pop_front();
+            streq_valid <= 1;
+            streq_age <= st_cur.age;
+            streq_pass2 <= st_cur.pass2;
+            streq_kind <= st_cur.kind;
+            streq_vaddr <= st_cur.va;
+            streq_vend <= st_cur.vend;
+            streq_elem <= VL_W'(st_cur.elem);
+            streq_sq <= SQ_W'(st_cur.sq);
+            streq_last <= st_cur.last;
+            streq_ofs <= 6'(st_cur.va);
+            streq_map <= {32'(st_cur.elem), 32'(st_cur.va)};
+            streq_count <= COUNT_W'(st_cur.elem);
+          end else begin
+            streq_valid <= 0;
+          end
+        end
+      end
+
+      if (p1_valid) begin
+        store_t t;
+        xlate_t x;
+        while (p1_expect.size() > 0 && p1_expect[0].kill_cycle >= 0 && p1_expect[0].kill_cycle < cycle)
+          void'(p1_expect.pop_front());
+        checks++;
+        if (p1_expect.size() == 0) begin
+          fail("p1 result with none expected");
+        end else begin
+          t = p1_expect.pop_front();
+          x = ref_translate(t.va, 1);
+          if (t.kind == `DVL_REQ_MISALIGN) begin
+            x.fault = 1;
+            x.cause = `DVL_CAUSE_ST_MISALIGN;
+          end else if (t.kind == `DVL_REQ_END) begin
+            x.fault = 0;
+          end
+          if (p1_elem != VL_W'(t.elem) || p1_tval != t.va || p1_va_lo != t.va || p1_va_hi != t.vend
+              || p1_last != t.last || p1_sq != SQ_W'(t.sq))
+            fail($sformatf("p1 payload for elem %0d", t.elem));
+          if (p1_fault != x.fault || (x.fault && p1_cause != x.cause))
+            fail($sformatf("p1 va %h: fault %0d cause %0d, expected %0d %0d", t.va, p1_fault, p1_cause, x.fault, x.cause));
+          if (!x.fault && t.kind == `DVL_REQ_LINE && int'(p1_sig_idx) != ref_sig(x.line))
+            fail($sformatf("p1 va %h: signature %0d, expected %0d", t.va, p1_sig_idx, ref_sig(x.line)));
+          stores_done++;
+        end
+      end
+
+      if (sp_valid && sp_new) sp_first = cycle;
+      sp_new <= !sp_valid || sp_ready;
+      if (sp_valid && sp_ready) begin
+        store_t t;
+        xlate_t x;
+        while (sp_expect.size() > 0 && sp_expect[0].kill_cycle >= 0 && sp_expect[0].kill_cycle < cycle)
+          void'(sp_expect.pop_front());
+        checks++;
+        if (sp_expect.size() == 0) begin
+          fail("sp line with none expected");
+        end else begin
+          t = sp_expect.pop_front();
+          x = ref_translate(t.va, 1);
+          if (t.kind == `DVL_REQ_MISALIGN) begin
+            x.fault = 1;
+            x.cause = `DVL_CAUSE_ST_MISALIGN;
+          end
+          if (sp_age != t.age || sp_vaddr != t.va || sp_elem != VL_W'(t.elem) || sp_last != t.last
+              || sp_map != {32'(t.elem), 32'(t.va)})
+            fail($sformatf("sp payload for elem %0d", t.elem));
+          if (t.kind == `DVL_REQ_END) begin
+            if (sp_fill != `DVL_FILL_END) fail($sformatf("sp end: fill %0d", sp_fill));
+          end else if (x.fault) begin
+            if (sp_fill != `DVL_FILL_FAULT || sp_cause != x.cause)
+              fail($sformatf("sp va %h: fill %0d cause %0d, expected fault %0d", t.va, sp_fill, sp_cause, x.cause));
+          end else if (sp_fill != `DVL_FILL_LIVE || u64'(sp_line) != x.line
+                       || ((sp_first > last_table_write + 1) && sp_ni != x.ni)) begin
+            fail($sformatf("sp va %h: fill %0d line %h ni %0d, expected %h %0d", t.va, sp_fill, sp_line, sp_ni, x.line,
+                           x.ni));
+          end
+          stores_done++;
+        end
+      end
+    end
+  end
+
+  // walker
+  always @(posedge clk) begin
+    if (rst) begin
+      m_ptw_rsp_valid <= 0;
+      walks.delete();
+    end else begin
+      m_ptw_rsp_valid <= 0;
+      if (m_ptw_req_valid && m_ptw_req_ready) begin
+        pending_t p;
+        p.id = int'(m_ptw_req_id);
+        p.due = cycle + $urandom_range(1, walk_lat_max);
+        p.result = walk_lookup(u64'(m_ptw_req_vpn));
+        walks.push_back(p);
+      end
+      if (!walker_hold && walks.size() > 0) begin
+        automatic int ready[$];
+        for (int i = 0; i < walks.size(); i++) if (walks[i].due <= cycle) ready.push_back(i);
+        if (ready.size() > 0) begin
+          automatic int k = ready[$urandom_range(0, ready.size() - 1)];
+          m_ptw_rsp_valid <= 1;
+          m_ptw_rsp_id <= WALK_W'(walks[k].id);
+          m_ptw_rsp_status <= walks[k].result.status;
+          m_ptw_rsp_pte <= walks[k].result.pte;
+          m_ptw_rsp_level <= walks[k].result.level;
+          walks.delete(k);
+          walks_done++;
+        end
+      end
+      m_ptw_req_ready <= ($urandom_range(0, 99) < 75);
+    end
+  end
+
+  // stimulus helpers
+
+  bit [AGE_W-1:0] next_age = 8'd20;
+  int random_flush = 0;
+
+  task automatic step(int n = 1);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic apb_write(int addr, bit [31:0] data);
+    @(posedge clk);
+    s_apb_psel <= 1;
+    s_apb_penable <= 0;
+    s_apb_pwrite <= 1;
+    s_apb_paddr <= 12'(addr);
+    s_apb_pwdata <= data;
+    @(posedge clk);
+    s_apb_penable <= 1;
+    @(posedge clk);
+    s_apb_psel <= 0;
+    s_apb_penable <= 0;
+    s_apb_pwrite <= 0;
+  endtask
+
+  task automatic apb_read(int addr, output bit [31:0] data);
+    @(posedge clk);
+    s_apb_psel <= 1;
+    s_apb_penable <= 0;
+    s_apb_pwrite <= 0;
+    s_apb_paddr <= 12'(addr);
+    @(posedge clk);
+    s_apb_penable <= 1;
+    @(posedge clk);
+    data = s_apb_prdata;
+    s_apb_psel <= 0;
+    s_apb_penable <= 0;
+  endtask
+
+  task automatic set_region(int n, bit en, bit ni, bit nl, bit ns, int size, u64 base);
+    bit [31:0] rd;
+    apb_write(16 * n + 4, 32'(base) & 32'hffff_f000);
+    apb_write(16 * n + 8, 32'(base >> 32) & 32'h0000_ffff);
+    apb_write(16 * n, {18'd0, 6'(size), 4'd0, ns, nl, ni, en});
+    region_en[n] = en;
+    region_ni[n] = ni;
+    region_noload[n] = nl;
+    region_nostore[n] = ns;
+    region_size[n] = size;
+    region_base[n] = base & 64'hffff_ffff_f000;
+    apb_read(16 * n, rd);
+    if (rd != {18'd0, 6'(size), 4'd0, ns, nl, ni, en}) fail($sformatf("region %0d ctrl reads %h", n, rd));
+    apb_read(16 * n + 4, rd);
+    if (rd != (32'(base) & 32'hffff_f000)) fail($sformatf("region %0d base_lo reads %h", n, rd));
+    apb_read(16 * n + 8, rd);
+    if (rd != (32'(base >> 32) & 32'hffff)) fail($sformatf("region %0d base_hi reads %h", n, rd));
+  endtask
+
+  task automatic wait_quiet(int limit = 20000);
+    int n = 0;
+    while (n < limit && (ld_todo.size() > 0 || ld_open.size() > 0 || st_todo.size() > 0 || !idle || ldreq_valid
+                         || streq_valid || walks.size() > 0)) begin
+      step();
+      n++;
+    end
+    step(2);
+    if (n >= limit) begin
+      fail($sformatf("no progress: todo %0d open %0d stores %0d idle %0d walks %0d", ld_todo.size(), ld_open.size(),
+                     st_todo.size(), idle, walks.size()));
+      foreach (ld_open[s]) $display("  open slot %0d va %h age %0d kill %0d", s, ld_open[s].va, ld_open[s].age,
+                                    ld_open[s].kill_cycle);
+      $finish;
+    end
+    // every store result that was not killed came out
+    foreach (p1_expect[i]) if (p1_expect[i].kill_cycle < 0) fail($sformatf("p1 missing for va %h", p1_expect[i].va));
+    foreach (sp_expect[i]) if (sp_expect[i].kill_cycle < 0) fail($sformatf("sp missing for va %h", sp_expect[i].va));
+    p1_expect.delete();
+    sp_expect.delete();
+  endtask
+
+  task automatic sfence(bit rs1, u64 va, bit rs2, int asid);
+    @(posedge clk);
+    s_sfence_valid <= 1;
+    s_sfence_rs1_valid <= rs1;
+    s_sfence_vaddr <= va;
+    s_sfence_rs2_valid <= rs2;
+    s_sfence_asid <= 16'(asid);
+    @(posedge clk);
+    while (!s_sfence_ready) @(posedge clk);
+    s_sfence_valid <= 0;
+  endtask
+
+  // flush every op younger than age; the killed requests become dead or vanish
+  task automatic flush(bit [AGE_W-1:0] age);
+    @(posedge clk);
+    s_flush_valid <= 1;
+    s_flush_age <= age;
+    @(posedge clk);
+    s_flush_valid <= 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (s_flush_valid) begin
+      flushes++;
+      foreach (ld_open[s]) if (age_younger(ld_open[s].age, s_flush_age) && ld_open[s].kill_cycle < 0) ld_open[s].kill_cycle = cycle;
+      foreach (p1_expect[i]) if (age_younger(p1_expect[i].age, s_flush_age) && p1_expect[i].kill_cycle < 0) p1_expect[i].kill_cycle = cycle;
+      foreach (sp_expect[i]) if (age_younger(sp_expect[i].age, s_flush_age) && sp_expect[i].kill_cycle < 0) sp_expect[i].kill_cycle = cycle;
+      // requests not yet accepted are withdrawn
+      for (int i = ld_todo.size() - 1; i >= 0; i--) if (age_younger(ld_todo[i].age, s_flush_age)) ld_todo.delete(i);
+      for (int i = st_todo.size() - 1; i >= 0; i--) if (age_younger(st_todo[i].age, s_flush_age)) st_todo.delete(i);
+    end
+    if (cancel_valid) begin
+      foreach (ld_open[s]) if (ld_open[s].age == cancel_age && ld_open[s].kill_cycle < 0) ld_open[s].kill_cycle = cycle;
+      for (int i = ld_todo.size() - 1; i >= 0; i--) if (ld_todo[i].age == cancel_age) ld_todo.delete(i);
+    end
+  end
+
+  // address pools
+
+  u64 vpn_pool[$];
+  int pool_pages;
+
+  function automatic u64 rand_ppn();
+    u64 r = {$urandom(), $urandom()};
+    return r & ((u64'(1) << (PA_W - 12)) - 1);
+  endfunction
+
+  function automatic u64 va_of(u64 vpn, int ofs);
+    u64 va = (vpn << 12) | u64'(ofs);
+    int top = (csr_satp_mode == `DVL_SATP_SV39) ? 39 : 48;
+    if (va[top-1]) va |= ~((u64'(1) << top) - 1);
+    return va;
+  endfunction
+
+  // random page tables over a few clusters of 4 KB pages and superpages
+  task automatic build_tables(bit sv39);
+    table4k.delete();
+    table2m.delete();
+    table1g.delete();
+    fault4k.delete();
+    vpn_pool.delete();
+    for (int c = 0; c < 6; c++) begin
+      u64 base = (u64'($urandom()) << 6) & (sv39 ? 64'h7ff_fff0 : 64'hf_ffff_fff0);
+      for (int i = 0; i < 12; i++) begin
+        u64 vpn = base + u64'(i);
+        int kind = $urandom_range(0, 99);
+        bit r = ($urandom_range(0, 9) < 8);
+        bit w = r && ($urandom_range(0, 9) < 7);
+        if (kind < 4) fault4k[vpn] = `DVL_PTW_PAGE_FAULT;
+        else if (kind < 7) fault4k[vpn] = `DVL_PTW_ACCESS_FAULT;
+        else if (kind < 9) ;
+        else if (kind < 11) table4k[vpn] = make_pte(rand_ppn() | (u64'(1) << (PA_W - 12)), 1, 1, 0, 0, 0, 1, 1);
+        else table4k[vpn] = make_pte(rand_ppn(), r, w, $urandom_range(0, 1), $urandom_range(0, 9) < 2,
+                                     $urandom_range(0, 9) < 2, $urandom_range(0, 9) < 9, $urandom_range(0, 9) < 8);
+        vpn_pool.push_back(vpn);
+      end
+    end
+    for (int c = 0; c < 3; c++) begin
+      u64 vpn2 = (u64'($urandom()) << 9) & (sv39 ? 64'h7ff_fe00 : 64'hf_ffff_fe00);
+      table2m[vpn2>>9] = make_pte(rand_ppn() & ~u64'(511), 1, $urandom_range(0, 1), 0, 0, 0, 1, 1);
+      for (int i = 0; i < 6; i++) vpn_pool.push_back(vpn2 + u64'($urandom_range(0, 511)));
+    end
+    begin
+      u64 vpn1 = (u64'($urandom()) << 18) & (sv39 ? 64'h7fc_0000 : 64'hf_fffc_0000);
+      table1g[vpn1>>18] = make_pte(rand_ppn() & ~u64'(18'h3ffff), 1, 1, 0, 0, 1, 1, 1);
+      for (int i = 0; i < 6; i++) vpn_pool.push_back(vpn1 + u64'($urandom_range(0, 262143)));
+    end
+    for (int i = 0; i < 4; i++) vpn_pool.push_back(u64'($urandom()) & (sv39 ? 64'h7ff_ffff : 64'hf_ffff_ffff));
+  endtask
+
+  function automatic u64 rand_va();
+    int r = $urandom_range(0, 99);
+    u64 vpn = vpn_pool[$urandom_range(0, vpn_pool.size() - 1)];
+    u64 va = va_of(vpn, $urandom_range(0, 4095));
+    if (r < 3) va ^= u64'(1) << $urandom_range(50, 62);
+    return va;
+  endfunction
+
+  function automatic bit [AGE_W-1:0] new_age();
+    next_age = next_age + 1;
+    return next_age;
+  endfunction
+
+  // a random mix on both ports, with flushes, cancels and signature drops
+  task automatic random_traffic(int ops);
+    for (int op = 0; op < ops; op++) begin
+      bit [AGE_W-1:0] age = new_age();
+      int r = $urandom_range(0, 99);
+      if (r < 60) begin
+        int n = $urandom_range(1, 6);
+        for (int i = 0; i < n; i++) begin
+          int k = $urandom_range(0, 99);
+          bit [1:0] kind = (k < 80) ? `DVL_REQ_LINE : (k < 87) ? `DVL_REQ_PREFETCH : (k < 92) ? `DVL_REQ_MISALIGN : `DVL_REQ_END;
+          void'(push_load(age, kind, rand_va()));
+        end
+      end else begin
+        int n = $urandom_range(1, 4);
+        bit pass2 = $urandom_range(0, 1);
+        for (int i = 0; i < n; i++) begin
+          store_t t;
+          int k = $urandom_range(0, 99);
+          t.age = age;
+          t.pass2 = pass2;
+          t.kind = (k < 85) ? `DVL_REQ_LINE : (k < 92) ? `DVL_REQ_MISALIGN : `DVL_REQ_END;
+          t.va = rand_va();
+          t.vend = t.va + u64'($urandom_range(0, 63));
+          t.elem = $urandom_range(0, 255);
+          t.sq = $urandom_range(0, SQ_DEPTH - 1);
+          t.last = (i == n - 1);
+          t.kill_cycle = -1;
+          st_todo.push_back(t);
+        end
+      end
+      // bound the requests queued ahead of the ports
+      begin
+        int waited = 0;
+        while (ld_todo.size() + st_todo.size() > 16) begin
+          step();
+          waited++;
+          // the fake stores complete over time
+          if ($urandom_range(0, 99) < 2) sq_sig_valid[$urandom_range(0, SQ_DEPTH - 1)] <= 0;
+          if (waited > 20000) begin
+            fail("load or store port stopped accepting");
+            $finish;
+          end
+        end
+      end
+      step($urandom_range(0, 2));
+      if (random_flush > 0 && $urandom_range(0, 999) < random_flush) begin
+        bit [AGE_W-1:0] f = next_age - AGE_W'($urandom_range(0, 6));
+        flush(f);
+        next_age = f;
+      end
+      if (random_flush > 0 && $urandom_range(0, 999) < random_flush && ld_open.size() > 0) begin
+        int s;
+        void'(ld_open.first(s));
+        @(posedge clk);
+        cancel_valid <= 1;
+        cancel_age <= ld_open[s].age;
+        @(posedge clk);
+        cancel_valid <= 0;
+      end
+      if ($urandom_range(0, 99) < 3) begin
+        int q = $urandom_range(0, SQ_DEPTH - 1);
+        sq_sig_valid[q] <= 0;
+      end
+    end
+    step(200);
+    sq_sig_valid <= 0;
+    wait_quiet();
+  endtask
+
+  // older stores with random signatures, armed while the unit is quiet
+  task automatic arm_stores(int density);
+    for (int q = 0; q < SQ_DEPTH; q++) begin
+      sq_age_model[q] = next_age - AGE_W'(q) ;
+      for (int b = 0; b < SIG_W; b++) sq_sig_model[q][b] = ($urandom_range(0, 99) < density);
+      sq_sig_age[q*AGE_W+:AGE_W] <= sq_age_model[q];
+      sq_sig[q*SIG_W+:SIG_W] <= sq_sig_model[q];
+    end
+    sq_sig_valid <= '1;
+    next_age = next_age + 2;
+    step(2);
+  endtask
+
+  // directed cases
+
+  task automatic expect_load(u64 va, bit [AGE_W-1:0] age);
+    void'(push_load(age, `DVL_REQ_LINE, va));
+  endtask
+
+  task automatic expect_old(u64 va, u64 line);
+    load_t l;
+    l.age = new_age();
+    l.kind = `DVL_REQ_LINE;
+    l.va = va;
+    l.kill_cycle = -1;
+    l.has_expect = 1;
+    l.expect_line = line;
+    l.sent = -1;
+    ld_todo.push_back(l);
+  endtask
+
+  task automatic sfence_cases();
+    u64 vpn_a = 64'h1234_0;
+    u64 vpn_b = 64'h1234_5;
+    u64 va_a = vpn_a << 12;
+    u64 va_b = vpn_b << 12;
+    u64 ppn_old = 64'h111;
+    u64 line_old;
+    $display("[tb] sfence on resident entries");
+    table4k.delete();
+    table2m.delete();
+    table1g.delete();
+    fault4k.delete();
+    sfence(0, 0, 0, 0);
+    // by address
+    table4k[vpn_a] = make_pte(ppn_old, 1, 1, 0, 0, 0, 1, 1);
+    table4k[vpn_b] = make_pte(64'h222, 1, 1, 0, 0, 1, 1, 1);
+    expect_load(va_a, new_age());
+    expect_load(va_b, new_age());
+    wait_quiet();
+    line_old = (ppn_old << 6);
+    table4k[vpn_a] = make_pte(64'h333, 1, 1, 0, 0, 0, 1, 1);
+    sfence(1, va_b + 64'h4000, 0, 0);
+    expect_old(va_a, line_old);
+    wait_quiet();
+    sfence(1, va_a, 0, 0);
+    expect_load(va_a, new_age());
+    wait_quiet();
+    // by asid, global entries survive
+    table4k[vpn_a] = make_pte(64'h444, 1, 1, 0, 0, 0, 1, 1);
+    table4k[vpn_b] = make_pte(64'h555, 1, 1, 0, 0, 1, 1, 1);
+    sfence(0, 0, 1, csr_asid);
+    expect_load(va_a, new_age());
+    expect_old(va_b, u64'(64'h222) << 6);
+    wait_quiet();
+    // by address and asid on the global entry leaves it, then everything
+    sfence(1, va_b, 1, csr_asid);
+    expect_old(va_b, u64'(64'h222) << 6);
+    wait_quiet();
+    sfence(1, va_b, 0, 0);
+    expect_load(va_b, new_age());
+    wait_quiet();
+    table4k[vpn_a] = make_pte(64'h666, 1, 1, 0, 0, 0, 1, 1);
+    table4k[vpn_b] = make_pte(64'h777, 1, 1, 0, 0, 1, 1, 1);
+    sfence(0, 0, 0, 0);
+    expect_load(va_a, new_age());
+    expect_load(va_b, new_age());
+    wait_quiet();
+
+    $display("[tb] sfence during walks");
+    for (int variant = 0; variant < 4; variant++) begin
+      u64 vpn = 64'h2345_0 + u64'(variant * 16);
+      table4k[vpn] = make_pte(64'h800 + u64'(variant), 1, 1, 0, 0, 0, 1, 1);
+      walker_hold = 1;
+      expect_load(vpn << 12, new_age());
+      begin
+        store_t t;
+        t.age = new_age();
+        t.pass2 = 0;
+        t.kind = `DVL_REQ_LINE;
+        t.va = (vpn << 12) | 64'h40;
+        t.vend = t.va + 7;
+        t.elem = 3;
+        t.sq = 0;
+        t.last = 1;
+        t.kill_cycle = -1;
+        st_todo.push_back(t);
+      end
+      step(30);
+      if (walks.size() == 0) fail("walk not requested");
+      table4k[vpn] = make_pte(64'h900 + u64'(variant), 1, 1, 0, 0, 0, 1, 1);
+      sfence(variant[0], vpn << 12, variant[1], csr_asid);
+      step(3);
+      walker_hold = 0;
+      wait_quiet();
+    end
+
+    $display("[tb] superpage over resident 4 KB entries");
+    begin
+      u64 vpn2 = 64'h3456_00 & ~u64'(511);
+      int flushes_before = multi_flushes;
+      for (int i = 0; i < 4; i++) table4k[vpn2+u64'(i)] = make_pte(64'ha00 + u64'(i), 1, 1, 0, 0, 0, 1, 1);
+      for (int i = 0; i < 4; i++) expect_load((vpn2 + u64'(i)) << 12, new_age());
+      wait_quiet();
+      for (int i = 0; i < 4; i++) table4k.delete(vpn2 + u64'(i));
+      table2m[vpn2>>9] = make_pte(64'h40000, 1, 1, 0, 0, 0, 1, 1);
+      sfence(1, vpn2 << 12, 0, 0);
+      expect_load(vpn2 << 12, new_age());
+      wait_quiet();
+      for (int i = 1; i < 4; i++) expect_load(((vpn2 + u64'(i)) << 12) | 64'h80, new_age());
+      wait_quiet();
+      if (multi_flushes == flushes_before) fail("no multi-hit flush seen");
+      table2m.delete(vpn2 >> 9);
+    end
+  endtask
+
+  task automatic park_cases();
+    u64 vpn = 64'h4567_0;
+    bit [AGE_W-1:0] age;
+    $display("[tb] flush and cancel of parked requests");
+    table4k[vpn] = make_pte(64'hb00, 1, 1, 0, 0, 0, 1, 1);
+    table4k[vpn+1] = make_pte(64'hb01, 1, 1, 0, 0, 0, 1, 1);
+    walker_hold = 1;
+    age = new_age();
+    for (int i = 0; i < 3; i++) void'(push_load(age, `DVL_REQ_LINE, (vpn << 12) | u64'(i * 64)));
+    begin
+      bit [AGE_W-1:0] young = new_age();
+      for (int i = 0; i < 2; i++) void'(push_load(young, `DVL_REQ_LINE, ((vpn + 1) << 12) | u64'(i * 64)));
+      step(30);
+      flush(age);
+    end
+    step(10);
+    @(posedge clk);
+    cancel_valid <= 1;
+    cancel_age <= age;
+    @(posedge clk);
+    cancel_valid <= 0;
+    step(5);
+    walker_hold = 0;
+    wait_quiet();
+
+    $display("[tb] signature parking");
+    begin
+      xlate_t x;
+      int idx;
+      bit [AGE_W-1:0] store_age = new_age();
+      bit [AGE_W-1:0] load_age = new_age();
+      int seen_before;
+      table4k[vpn+2] = make_pte(64'hc00, 1, 1, 0, 0, 0, 1, 1);
+      x = ref_translate((vpn + 2) << 12, 0);
+      idx = ref_sig(x.line);
+      sq_age_model[0] = store_age;
+      sq_sig_model[0] = '0;
+      sq_sig_model[0][idx] = 1;
+      sq_sig_age[0+:AGE_W] <= store_age;
+      sq_sig[0+:SIG_W] <= sq_sig_model[0];
+      sq_sig_valid <= 1;
+      step(2);
+      void'(push_load(load_age, `DVL_REQ_LINE, (vpn + 2) << 12));
+      seen_before = loads_done;
+      step(60);
+      if (loads_done != seen_before) fail("load went out past an older store with its signature");
+      else park_sig_seen++;
+      sq_sig_valid <= 0;
+      wait_quiet();
+    end
+  endtask
+
+  task automatic attribute_cases();
+    $display("[tb] attribute regions");
+    // a region inside a superpage splits it
+    begin
+      u64 vpn2 = 64'h5678_00 & ~u64'(511);
+      u64 ppn2 = 64'h80000;
+      table2m[vpn2>>9] = make_pte(ppn2, 1, 1, 0, 0, 0, 1, 1);
+      set_region(0, 1, 1, 0, 0, 12, (ppn2 + 5) << 12);
+      set_region(1, 1, 0, 1, 0, 13, (ppn2 + 8) << 12);
+      set_region(2, 1, 0, 0, 1, 14, (ppn2 + 12) << 12);
+      for (int i = 0; i < 16; i++) expect_load((vpn2 + u64'(i)) << 12, new_age());
+      for (int i = 0; i < 16; i++) begin
+        store_t t;
+        t.age = new_age();
+        t.pass2 = i[0];
+        t.kind = `DVL_REQ_LINE;
+        t.va = ((vpn2 + u64'(i)) << 12) | 64'h100;
+        t.vend = t.va + 3;
+        t.elem = i;
+        t.sq = 1;
+        t.last = 1;
+        t.kill_cycle = -1;
+        st_todo.push_back(t);
+      end
+      wait_quiet();
+      // a split slot goes with any address fence
+      table2m[vpn2>>9] = make_pte(ppn2 + 512, 1, 1, 0, 0, 0, 1, 1);
+      sfence(1, 64'h7777_0000, 0, 0);
+      expect_load((vpn2 + 5) << 12, new_age());
+      wait_quiet();
+      table2m.delete(vpn2 >> 9);
+    end
+  endtask
+
+  // test sequence
+
+  initial begin
+    int seed = SEED;
+    bit [31:0] rd;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("[tb] seed %0d", seed);
+    for (int n = 0; n < 8; n++) begin
+      region_en[n] = 0;
+      region_size[n] = 12;
+      region_base[n] = 0;
+    end
+    rst = 1;
+    step(4);
+    rst <= 0;
+    step(2);
+
+    apb_read(12'h0f0, rd);
+    if (rd != 0) fail("unmapped offset reads non-zero");
+    apb_read(12'h00c, rd);
+    if (rd != 0) fail("unmapped offset 0xc reads non-zero");
+
+    $display("[tb] sv39, random traffic");
+    csr_satp_mode = `DVL_SATP_SV39;
+    build_tables(1);
+    set_region(3, 1, 1, 0, 0, 30, 0);
+    set_region(4, 1, 0, 1, 0, 24, u64'(3) << 28);
+    set_region(5, 1, 0, 0, 1, 16, u64'(5) << 32);
+    arm_stores(10);
+    random_traffic(400);
+
+    $display("[tb] sv39, flushes and cancels");
+    random_flush = 60;
+    arm_stores(5);
+    random_traffic(400);
+    random_flush = 0;
+
+    $display("[tb] sv48, user mode with sum and mxr");
+    csr_satp_mode = `DVL_SATP_SV48;
+    csr_priv = `DVL_PRIV_U;
+    csr_asid = 7;
+    step(2);
+    build_tables(0);
+    sfence(0, 0, 0, 0);
+    arm_stores(8);
+    random_traffic(300);
+    csr_priv = `DVL_PRIV_S;
+    csr_sum = 1;
+    csr_mxr = 1;
+    ready_pct = 40;
+    walk_lat_max = 60;
+    step(2);
+    random_traffic(300);
+    ready_pct = 80;
+    walk_lat_max = 20;
+    csr_sum = 0;
+    csr_mxr = 0;
+
+    $display("[tb] bare and machine mode");
+    csr_satp_mode = `DVL_SATP_BARE;
+    step(2);
+    begin
+      vpn_pool.delete();
+      for (int i = 0; i < 20; i++) vpn_pool.push_back(u64'($urandom()) & ((u64'(1) << (PA_W - 12)) - 1));
+      vpn_pool.push_back(u64'(1) << (PA_W - 12));
+      vpn_pool.push_back(u64'(3) << 16);
+      vpn_pool.push_back(u64'(5) << 20);
+      arm_stores(10);
+      random_traffic(200);
+      csr_satp_mode = `DVL_SATP_SV48;
+      csr_priv = `DVL_PRIV_M;
+      step(2);
+      random_traffic(100);
+      csr_priv = `DVL_PRIV_S;
+    end
+
+    csr_satp_mode = `DVL_SATP_SV39;
+    step(2);
+    build_tables(1);
+    sfence(0, 0, 0, 0);
+    sq_sig_valid <= 0;
+    step(2);
+    sfence_cases();
+    park_cases();
+    attribute_cases();
+
+    $display("[tb] table write during traffic");
+    build_tables(1);
+    sfence(0, 0, 0, 0);
+    fork
+      random_traffic(200);
+      begin
+        step(200);
+        set_region(6, 1, 1, 0, 0, 40, 0);
+        step(200);
+        set_region(6, 0, 0, 0, 0, 12, 0);
+      end
+    join
+
+    step(20);
+    $display("[tb] %0d checks, %0d loads, %0d store results, %0d walks, %0d dead, %0d flushes, %0d multi-hit flushes",
+             checks, loads_done, stores_done, walks_done, dead_seen, flushes, multi_flushes);
+    if (checks < 1000) fail("too few checks");
+    if (dead_seen == 0) fail("no dead fill seen");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+
+endmodule

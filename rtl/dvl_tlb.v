@@ -1,0 +1,1401 @@
+`include "dvl_defs.vh"
+
+module dvl_tlb #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
+    parameter NTRK = 64,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter WBQ_DEPTH = 8,
+    parameter NRP = 128,
+    parameter TLB_SETS = 16,
+    parameter TLB_WAYS = 4,
+    parameter TLB_SP = 8,
+    parameter NWALK = 2,
+    parameter NADDR = 4,
+    parameter NPARK = 8,
+    parameter PA_W = 48,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter SIG_W = 32
+) (
+    clk,
+    rst,
+    s_flush_valid,
+    s_flush_age,
+    s_commit_valid,
+    s_commit_age,
+    cancel_valid,
+    cancel_age,
+    ldreq_valid,
+    ldreq_ready,
+    ldreq_age,
+    ldreq_kind,
+    ldreq_vaddr,
+    ldreq_slot,
+    ld_fault_valid,
+    ld_fault_age,
+    tk_valid,
+    tk_ready,
+    tk_age,
+    tk_slot,
+    tk_fill,
+    tk_cause,
+    tk_line,
+    tk_ni,
+    sq_sig_valid,
+    sq_sig_age,
+    sq_sig,
+    streq_valid,
+    streq_ready,
+    streq_age,
+    streq_sq,
+    streq_pass2,
+    streq_kind,
+    streq_last,
+    streq_vaddr,
+    streq_vend,
+    streq_elem,
+    streq_ofs,
+    streq_map,
+    streq_count,
+    p1_valid,
+    p1_sq,
+    p1_last,
+    p1_fault,
+    p1_cause,
+    p1_elem,
+    p1_tval,
+    p1_va_lo,
+    p1_va_hi,
+    p1_sig_idx,
+    sp_valid,
+    sp_ready,
+    sp_age,
+    sp_fill,
+    sp_cause,
+    sp_line,
+    sp_ni,
+    sp_last,
+    sp_elem,
+    sp_ofs,
+    sp_map,
+    sp_count,
+    sp_vaddr,
+    s_sfence_valid,
+    s_sfence_ready,
+    s_sfence_rs1_valid,
+    s_sfence_vaddr,
+    s_sfence_rs2_valid,
+    s_sfence_asid,
+    csr_satp_mode,
+    csr_asid,
+    csr_priv,
+    csr_sum,
+    csr_mxr,
+    m_ptw_req_valid,
+    m_ptw_req_ready,
+    m_ptw_req_id,
+    m_ptw_req_vpn,
+    m_ptw_rsp_valid,
+    m_ptw_rsp_id,
+    m_ptw_rsp_status,
+    m_ptw_rsp_pte,
+    m_ptw_rsp_level,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_prdata,
+    s_apb_pready,
+    s_apb_pslverr,
+    idle
+);
+
+  `include "dvl_params.vh"
+  `include "dvl_func.vh"
+
+  input clk;
+  input rst;
+
+  // flush, commit, cancellation
+  input s_flush_valid;
+  input [AGE_W-1:0] s_flush_age;
+  // commit is for the non-idempotent release, which this unit does not do yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input s_commit_valid;
+  input [AGE_W-1:0] s_commit_age;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input cancel_valid;
+  input [AGE_W-1:0] cancel_age;
+
+  // load port
+  input ldreq_valid;
+  output ldreq_ready;
+  input [AGE_W-1:0] ldreq_age;
+  input [`DVL_REQ_W-1:0] ldreq_kind;
+  input [63:0] ldreq_vaddr;
+  input [SLOT_W-1:0] ldreq_slot;
+  output ld_fault_valid;
+  output [AGE_W-1:0] ld_fault_age;
+  output tk_valid;
+  input tk_ready;
+  output [AGE_W-1:0] tk_age;
+  output [SLOT_W-1:0] tk_slot;
+  output [`DVL_FILL_W-1:0] tk_fill;
+  output [`DVL_CAUSE_W-1:0] tk_cause;
+  output [LINE_W-1:0] tk_line;
+  output tk_ni;
+
+  // store signatures
+  input [SQ_DEPTH-1:0] sq_sig_valid;
+  input [SQ_DEPTH*AGE_W-1:0] sq_sig_age;
+  input [SQ_DEPTH*SIG_W-1:0] sq_sig;
+
+  // store port
+  input streq_valid;
+  output streq_ready;
+  input [AGE_W-1:0] streq_age;
+  input [SQ_W-1:0] streq_sq;
+  input streq_pass2;
+  input [`DVL_REQ_W-1:0] streq_kind;
+  input streq_last;
+  input [63:0] streq_vaddr;
+  input [63:0] streq_vend;
+  input [VL_W-1:0] streq_elem;
+  input [5:0] streq_ofs;
+  input [MAP_W-1:0] streq_map;
+  input [COUNT_W-1:0] streq_count;
+  output p1_valid;
+  output [SQ_W-1:0] p1_sq;
+  output p1_last;
+  output p1_fault;
+  output [`DVL_CAUSE_W-1:0] p1_cause;
+  output [VL_W-1:0] p1_elem;
+  output [63:0] p1_tval;
+  output [63:0] p1_va_lo;
+  output [63:0] p1_va_hi;
+  output [SIG_IDX_W-1:0] p1_sig_idx;
+  output sp_valid;
+  input sp_ready;
+  output [AGE_W-1:0] sp_age;
+  output [`DVL_FILL_W-1:0] sp_fill;
+  output [`DVL_CAUSE_W-1:0] sp_cause;
+  output [LINE_W-1:0] sp_line;
+  output sp_ni;
+  output sp_last;
+  output [VL_W-1:0] sp_elem;
+  output [5:0] sp_ofs;
+  output [MAP_W-1:0] sp_map;
+  output [COUNT_W-1:0] sp_count;
+  output [63:0] sp_vaddr;
+
+  // sfence.vma
+  input s_sfence_valid;
+  output s_sfence_ready;
+  input s_sfence_rs1_valid;
+  // only the vpn bits of the sfence address select entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [63:0] s_sfence_vaddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input s_sfence_rs2_valid;
+  input [`DVL_ASID_W-1:0] s_sfence_asid;
+
+  // translation control
+  input [3:0] csr_satp_mode;
+  input [`DVL_ASID_W-1:0] csr_asid;
+  input [1:0] csr_priv;
+  input csr_sum;
+  input csr_mxr;
+
+  // walker
+  output m_ptw_req_valid;
+  input m_ptw_req_ready;
+  output [WALK_W-1:0] m_ptw_req_id;
+  output [`DVL_VPN_W-1:0] m_ptw_req_vpn;
+  input m_ptw_rsp_valid;
+  input [WALK_W-1:0] m_ptw_rsp_id;
+  input [1:0] m_ptw_rsp_status;
+  input [63:0] m_ptw_rsp_pte;
+  input [1:0] m_ptw_rsp_level;
+
+  // attribute table
+  input s_apb_psel;
+  input s_apb_penable;
+  input s_apb_pwrite;
+  input [`DVL_APB_ADDR_W-1:0] s_apb_paddr;
+  input [31:0] s_apb_pwdata;
+  output [31:0] s_apb_prdata;
+  output s_apb_pready;
+  output s_apb_pslverr;
+
+  output idle;
+
+  localparam VPN_W = `DVL_VPN_W;
+  localparam ASID_W = `DVL_ASID_W;
+  localparam PPN_W = PA_W - 12;
+  localparam SET_W = (TLB_SETS > 1) ? $clog2(TLB_SETS) : 1;
+  localparam FOLDS_W = 4 * SIG_IDX_W;
+  localparam WIDE_W = (PPN_W > VPN_W) ? PPN_W : VPN_W;
+  localparam PERM_R = 0;
+  localparam PERM_W = 1;
+  localparam PERM_X = 2;
+  localparam PERM_U = 3;
+  localparam PERM_A = 4;
+  localparam PERM_D = 5;
+  localparam ATTR_NI = 0;
+  localparam ATTR_NOLOAD = 1;
+  localparam ATTR_NOSTORE = 2;
+
+  // signature bit of a physical line: the line number cut into SIG_IDX_W-bit
+  // chunks from bit 0, XORed together
+  function [SIG_IDX_W-1:0] sig_fold;
+    input [LINE_W-1:0] line;
+    integer i;
+    begin
+      sig_fold = {SIG_IDX_W{1'b0}};
+      for (i = 0; i < LINE_W; i = i + 1) sig_fold[i%SIG_IDX_W] = sig_fold[i%SIG_IDX_W] ^ line[i];
+    end
+  endfunction
+
+  // folds of the line bits inside a page of each level
+  function [FOLDS_W-1:0] page_folds;
+    input [38:6] va;
+    reg [LINE_W-1:0] line;
+    begin
+      line = {LINE_W{1'b0}};
+      line[5:0] = va[11:6];
+      page_folds[0+:SIG_IDX_W] = sig_fold(line);
+      line[14:0] = va[20:6];
+      page_folds[SIG_IDX_W+:SIG_IDX_W] = sig_fold(line);
+      line[23:0] = va[29:6];
+      page_folds[2*SIG_IDX_W+:SIG_IDX_W] = sig_fold(line);
+      line[32:0] = va[38:6];
+      page_folds[3*SIG_IDX_W+:SIG_IDX_W] = sig_fold(line);
+    end
+  endfunction
+
+  function [VPN_W-1:0] level_mask;
+    input [1:0] level;
+    begin
+      level_mask = {VPN_W{1'b0}};
+      case (level)
+        2'd1: level_mask[8:0] = {9{1'b1}};
+        2'd2: level_mask[17:0] = {18{1'b1}};
+        2'd3: level_mask[26:0] = {27{1'b1}};
+        default: level_mask = {VPN_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  // the callers mask the vpn to at most 27 bits, below every ppn width
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [PPN_W-1:0] vpn_to_ppn;
+    input [VPN_W-1:0] vpn;
+    reg [WIDE_W-1:0] wide;
+    begin
+      wide = {WIDE_W{1'b0}};
+      wide[VPN_W-1:0] = vpn;
+      vpn_to_ppn = wide[PPN_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function noncanonical;
+    input [63:38] va;
+    input [3:0] mode;
+    begin
+      if (mode == `DVL_SATP_SV39) noncanonical = (va[63:38] != {26{1'b0}}) && (va[63:38] != {26{1'b1}});
+      else noncanonical = (va[63:47] != {17{1'b0}}) && (va[63:47] != {17{1'b1}});
+    end
+  endfunction
+
+  function two_or_more;
+    input [TLB_WAYS+TLB_SP-1:0] hits;
+    integer i;
+    reg seen;
+    begin
+      seen = 1'b0;
+      two_or_more = 1'b0;
+      for (i = 0; i < TLB_WAYS + TLB_SP; i = i + 1) begin
+        two_or_more = two_or_more | (seen & hits[i]);
+        seen = seen | hits[i];
+      end
+    end
+  endfunction
+
+  function load_perm_fault;
+    input [5:0] perm;
+    input [1:0] priv;
+    input sum;
+    input mxr;
+    begin
+      load_perm_fault = !(perm[PERM_R] || (perm[PERM_X] && mxr)) || !perm[PERM_A]
+          || (perm[PERM_U] && (priv == `DVL_PRIV_S) && !sum) || (!perm[PERM_U] && (priv == `DVL_PRIV_U));
+    end
+  endfunction
+
+  function store_perm_fault;
+    input [5:0] perm;
+    input [1:0] priv;
+    input sum;
+    begin
+      store_perm_fault = !perm[PERM_R] || !perm[PERM_W] || !perm[PERM_A] || !perm[PERM_D]
+          || (perm[PERM_U] && (priv == `DVL_PRIV_S) && !sum) || (!perm[PERM_U] && (priv == `DVL_PRIV_U));
+    end
+  endfunction
+
+  function ppn_beyond;
+    input [43:0] ppn;
+    begin
+      ppn_beyond = (({1'b0, ppn} >> PPN_W) != 45'd0);
+    end
+  endfunction
+
+  function [WALK_W-1:0] first_one_walk;
+    input [NWALK-1:0] vector;
+    integer i;
+    begin
+      first_one_walk = {WALK_W{1'b0}};
+      for (i = NWALK - 1; i >= 0; i = i - 1) if (vector[i]) first_one_walk = i[WALK_W-1:0];
+    end
+  endfunction
+
+  function killed_by_flush;
+    input [AGE_W-1:0] age;
+    input flush_valid;
+    input [AGE_W-1:0] flush_age;
+    begin
+      killed_by_flush = flush_valid && age_younger(age, flush_age);
+    end
+  endfunction
+
+  wire load_kill_new = killed_by_flush(ldreq_age, s_flush_valid, s_flush_age)
+      || (cancel_valid && (cancel_age == ldreq_age));
+
+  // translation mode
+  wire bare_mode = (csr_satp_mode == `DVL_SATP_BARE) || (csr_priv == `DVL_PRIV_M);
+  reg [3:0] satp_seen_reg;
+  reg [ASID_W-1:0] asid_seen_reg;
+  wire csr_change = (csr_satp_mode != satp_seen_reg) || (csr_asid != asid_seen_reg);
+
+  always @(posedge clk) begin
+    satp_seen_reg <= csr_satp_mode;
+    asid_seen_reg <= csr_asid;
+  end
+
+  // walk slots
+  reg [NWALK-1:0] walk_busy_reg;
+  reg [NWALK-1:0] walk_sent_reg;
+  reg [NWALK-1:0] walk_inval_reg;
+  reg [NWALK*VPN_W-1:0] walk_vpn_reg;
+
+  // walk response stage
+  reg f1_valid_reg;
+  reg [WALK_W-1:0] f1_id_reg;
+  reg [1:0] f1_status_reg;
+  // the pte's software and reserved bits are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [63:0] f1_pte_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [1:0] f1_level_reg;
+  reg f1_inval_reg;
+
+  wire sfence_fire;
+  wire table_write;
+  wire walk_inval_event = sfence_fire || csr_change;
+  wire rsp_take = m_ptw_rsp_valid && walk_busy_reg[m_ptw_rsp_id] && walk_sent_reg[m_ptw_rsp_id]
+      && !(f1_valid_reg && (f1_id_reg == m_ptw_rsp_id)) && !rst;
+  wire f1_discard = f1_inval_reg || csr_change || table_write;
+  wire f1_ok = f1_valid_reg && (f1_status_reg == `DVL_PTW_OK) && !f1_discard;
+  wire f1_fault = f1_valid_reg && (f1_status_reg != `DVL_PTW_OK) && !f1_discard;
+  wire f1_fault_page = (f1_status_reg == `DVL_PTW_PAGE_FAULT);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f1_valid_reg <= 1'b0;
+      f1_inval_reg <= 1'b0;
+    end else begin
+      f1_valid_reg <= rsp_take;
+      f1_id_reg <= m_ptw_rsp_id;
+      f1_status_reg <= m_ptw_rsp_status;
+      f1_pte_reg <= m_ptw_rsp_pte;
+      f1_level_reg <= m_ptw_rsp_level;
+      f1_inval_reg <= walk_inval_reg[m_ptw_rsp_id] || walk_inval_event;
+    end
+  end
+
+  // fill formation
+  wire [VPN_W-1:0] f1_vpn = walk_vpn_reg[f1_id_reg*VPN_W+:VPN_W];
+  wire [43:0] f1_ppn_full = f1_pte_reg[53:10];
+  wire [VPN_W-1:0] f1_level_mask = level_mask(f1_level_reg);
+  wire [PPN_W-1:0] f1_base_ppn = f1_ppn_full[PPN_W-1:0] & ~vpn_to_ppn(f1_level_mask);
+  wire [PPN_W-1:0] f1_page_ppn = f1_base_ppn | vpn_to_ppn(f1_vpn & f1_level_mask);
+  wire [2:0] f1_attr;
+  wire f1_uniform;
+  wire f1_split = (f1_level_reg != 2'd0) && !f1_uniform;
+  wire f1_small = (f1_level_reg == 2'd0) || f1_split;
+  wire [PPN_W-1:0] f1_ppn = f1_small ? f1_page_ppn : f1_base_ppn;
+  wire [5:0] f1_perm;
+  assign f1_perm[PERM_R] = f1_pte_reg[`DVL_PTE_R];
+  assign f1_perm[PERM_W] = f1_pte_reg[`DVL_PTE_W];
+  assign f1_perm[PERM_X] = f1_pte_reg[`DVL_PTE_X];
+  assign f1_perm[PERM_U] = f1_pte_reg[`DVL_PTE_U];
+  assign f1_perm[PERM_A] = f1_pte_reg[`DVL_PTE_A];
+  assign f1_perm[PERM_D] = f1_pte_reg[`DVL_PTE_D];
+  wire [SIG_IDX_W-1:0] f1_sig = sig_fold({f1_ppn, 6'd0});
+  wire f1_big = ppn_beyond(f1_ppn_full);
+
+  // multi-hit and table flushes
+  reg ld_flush_all;
+  reg st_flush_all;
+  wire flush_all = ld_flush_all || st_flush_all || table_write;
+  wire array_write = f1_ok || sfence_fire || flush_all;
+
+  // attribute table
+  wire [2*PPN_W-1:0] direct_pn;
+  wire [5:0] direct_attr;
+
+  dvl_tlb_attr #(
+      .PA_W(PA_W)
+  ) u_attr (
+      .clk(clk),
+      .rst(rst),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .table_write(table_write),
+      .direct_pn(direct_pn),
+      .direct_attr(direct_attr),
+      .fill_pn(f1_page_ppn),
+      .fill_base_pn(f1_base_ppn),
+      .fill_level(f1_level_reg),
+      .fill_attr(f1_attr),
+      .fill_uniform(f1_uniform)
+  );
+
+  // arrays
+  wire [2*VPN_W-1:0] lookup_vpn;
+  wire [2*TLB_WAYS-1:0] lookup_way_hit;
+  wire [2*TLB_SP-1:0] lookup_sp_hit;
+  wire [2*SET_W-1:0] read_set;
+  wire [3:0] read_page;
+  wire [2*TLB_WAYS-1:0] read_way;
+  wire [2*TLB_SP-1:0] read_sp;
+  wire [2*PPN_W-1:0] read_ppn;
+  wire [11:0] read_perm;
+  wire [5:0] read_attr;
+  wire [2*SIG_IDX_W-1:0] read_sig;
+  wire [1:0] read_big;
+  wire [3:0] read_level;
+
+  dvl_tlb_array #(
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .PA_W(PA_W),
+      .SIG_IDX_W(SIG_IDX_W),
+      .SET_W(SET_W)
+  ) u_array (
+      .clk(clk),
+      .rst(rst),
+      .lookup_vpn(lookup_vpn),
+      .lookup_asid(csr_asid),
+      .lookup_way_hit(lookup_way_hit),
+      .lookup_sp_hit(lookup_sp_hit),
+      .read_set(read_set),
+      .read_page(read_page),
+      .read_way(read_way),
+      .read_sp(read_sp),
+      .read_ppn(read_ppn),
+      .read_perm(read_perm),
+      .read_attr(read_attr),
+      .read_sig(read_sig),
+      .read_big(read_big),
+      .read_level(read_level),
+      .fill_valid(f1_ok),
+      .fill_vpn(f1_vpn),
+      .fill_asid(csr_asid),
+      .fill_global(f1_pte_reg[`DVL_PTE_G]),
+      .fill_level(f1_level_reg),
+      .fill_ppn(f1_ppn),
+      .fill_perm(f1_perm),
+      .fill_attr(f1_attr),
+      .fill_sig(f1_sig),
+      .fill_big(f1_big),
+      .fill_split(f1_split),
+      .sfence_valid(sfence_fire),
+      .sfence_rs1_valid(s_sfence_rs1_valid),
+      .sfence_vpn(s_sfence_vaddr[47:12]),
+      .sfence_rs2_valid(s_sfence_rs2_valid),
+      .sfence_asid(s_sfence_asid),
+      .flush_all(flush_all)
+  );
+
+  assign s_sfence_ready = !rst && !f1_valid_reg;
+  assign sfence_fire = s_sfence_valid && s_sfence_ready;
+
+  // load pipeline registers
+  reg l1_valid_reg;
+  reg [PARK_W-1:0] l1_entry_reg;
+  reg [AGE_W-1:0] l1_age_reg;
+  reg [`DVL_REQ_W-1:0] l1_kind_reg;
+  reg [63:0] l1_vaddr_reg;
+  reg [SLOT_W-1:0] l1_slot_reg;
+  reg l1_dead_reg;
+  reg l1_fault_reg;
+  reg l1_fault_page_reg;
+
+  reg l2_valid_reg;
+  reg [PARK_W-1:0] l2_entry_reg;
+  reg [AGE_W-1:0] l2_age_reg;
+  reg [`DVL_REQ_W-1:0] l2_kind_reg;
+  // the canonical check and the fold were taken in t1
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [63:0] l2_vaddr_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SLOT_W-1:0] l2_slot_reg;
+  reg l2_dead_reg;
+  reg l2_fault_reg;
+  reg l2_fault_page_reg;
+  reg l2_stale_reg;
+  reg [TLB_WAYS-1:0] l2_way_reg;
+  reg [TLB_SP-1:0] l2_sp_reg;
+  reg l2_hit_reg;
+  reg l2_multi_reg;
+  reg l2_noncanon_reg;
+  reg l2_bare_reg;
+  reg l2_bare_big_reg;
+  reg [2:0] l2_bare_attr_reg;
+  reg [SIG_IDX_W-1:0] l2_bare_sig_reg;
+  reg [FOLDS_W-1:0] l2_folds_reg;
+  reg [NWALK-1:0] l2_wmatch_reg;
+  reg l2_same_ld_reg;
+  reg l2_same_st_reg;
+  reg [SQ_DEPTH-1:0] l2_older_reg;
+
+  // store pipeline registers
+  reg s1_valid_reg;
+  reg [AGE_W-1:0] s1_age_reg;
+  reg [SQ_W-1:0] s1_sq_reg;
+  reg s1_pass2_reg;
+  reg [`DVL_REQ_W-1:0] s1_kind_reg;
+  reg s1_last_reg;
+  reg [63:0] s1_vaddr_reg;
+  reg [63:0] s1_vend_reg;
+  reg [VL_W-1:0] s1_elem_reg;
+  reg [5:0] s1_ofs_reg;
+  reg [MAP_W-1:0] s1_map_reg;
+  reg [COUNT_W-1:0] s1_count_reg;
+
+  reg s2_valid_reg;
+  reg [AGE_W-1:0] s2_age_reg;
+  reg [SQ_W-1:0] s2_sq_reg;
+  reg s2_pass2_reg;
+  reg [`DVL_REQ_W-1:0] s2_kind_reg;
+  reg s2_last_reg;
+  reg [63:0] s2_vaddr_reg;
+  reg [63:0] s2_vend_reg;
+  reg [VL_W-1:0] s2_elem_reg;
+  reg [5:0] s2_ofs_reg;
+  reg [MAP_W-1:0] s2_map_reg;
+  reg [COUNT_W-1:0] s2_count_reg;
+  reg s2_wait_walk_reg;
+  reg [WALK_W-1:0] s2_walk_id_reg;
+  reg s2_wait_slot_reg;
+  reg s2_retry_reg;
+  reg s2_fault_reg;
+  reg s2_fault_page_reg;
+  reg s2_stale_reg;
+  reg [TLB_WAYS-1:0] s2_way_reg;
+  reg [TLB_SP-1:0] s2_sp_reg;
+  reg s2_hit_reg;
+  reg s2_multi_reg;
+  reg s2_noncanon_reg;
+  reg s2_bare_reg;
+  reg s2_bare_big_reg;
+  reg [2:0] s2_bare_attr_reg;
+  reg [SIG_IDX_W-1:0] s2_bare_sig_reg;
+  reg [FOLDS_W-1:0] s2_folds_reg;
+  reg [NWALK-1:0] s2_wmatch_reg;
+  reg s2_same_ld_reg;
+  reg s2_same_st_reg;
+
+  // walk slots allocated last cycle, for requests whose t1 missed them
+  reg ld_new_valid_reg;
+  reg [WALK_W-1:0] ld_new_id_reg;
+  reg st_new_valid_reg;
+  reg [WALK_W-1:0] st_new_id_reg;
+
+  wire [VPN_W-1:0] l2_vpn = l2_vaddr_reg[47:12];
+  wire [VPN_W-1:0] s2_vpn = s2_vaddr_reg[47:12];
+  wire st_kill_now = killed_by_flush(s2_age_reg, s_flush_valid, s_flush_age);
+  wire st_retry_now = s2_valid_reg && s2_retry_reg && !st_kill_now;
+  wire [63:0] st_t1_vaddr = st_retry_now ? s2_vaddr_reg : s1_vaddr_reg;
+  wire [VPN_W-1:0] l1_vpn = l1_vaddr_reg[47:12];
+  wire [VPN_W-1:0] st_t1_vpn = st_t1_vaddr[47:12];
+
+  // t1, both ports
+  assign lookup_vpn = {st_t1_vpn, l1_vpn};
+  assign direct_pn = {st_t1_vaddr[PA_W-1:12], l1_vaddr_reg[PA_W-1:12]};
+
+  reg [NWALK-1:0] l1_wmatch;
+  reg [NWALK-1:0] st_t1_wmatch;
+  integer w;
+
+  always @* begin
+    for (w = 0; w < NWALK; w = w + 1) begin
+      l1_wmatch[w] = walk_busy_reg[w] && !walk_inval_reg[w] && !(f1_valid_reg && (f1_id_reg == w[WALK_W-1:0]))
+          && (walk_vpn_reg[w*VPN_W+:VPN_W] == l1_vpn);
+      st_t1_wmatch[w] = walk_busy_reg[w] && !walk_inval_reg[w] && !(f1_valid_reg && (f1_id_reg == w[WALK_W-1:0]))
+          && (walk_vpn_reg[w*VPN_W+:VPN_W] == st_t1_vpn);
+    end
+  end
+
+  wire [TLB_WAYS-1:0] l1_way_hit = lookup_way_hit[0+:TLB_WAYS];
+  wire [TLB_SP-1:0] l1_sp_hit = lookup_sp_hit[0+:TLB_SP];
+  wire l1_multi = two_or_more({l1_sp_hit, l1_way_hit});
+  wire l1_hit = ((|l1_way_hit) || (|l1_sp_hit)) && !l1_multi;
+  wire [TLB_WAYS-1:0] st_t1_way_hit = lookup_way_hit[TLB_WAYS+:TLB_WAYS];
+  wire [TLB_SP-1:0] st_t1_sp_hit = lookup_sp_hit[TLB_SP+:TLB_SP];
+  wire st_t1_multi = two_or_more({st_t1_sp_hit, st_t1_way_hit});
+  wire st_t1_hit = ((|st_t1_way_hit) || (|st_t1_sp_hit)) && !st_t1_multi;
+
+  reg [SQ_DEPTH-1:0] l1_older;
+  integer q;
+
+  always @* begin
+    for (q = 0; q < SQ_DEPTH; q = q + 1) l1_older[q] = age_younger(l1_age_reg, sq_sig_age[q*AGE_W+:AGE_W]);
+  end
+
+  // load t2
+  reg tk_valid_reg;
+  wire ld_stall = tk_valid_reg && !tk_ready;
+  wire ld_eval = l2_valid_reg && !ld_stall;
+  wire ld_dead_now = l2_dead_reg || killed_by_flush(l2_age_reg, s_flush_valid, s_flush_age)
+      || (cancel_valid && (cancel_age == l2_age_reg));
+  wire ld_prefetch = (l2_kind_reg == `DVL_REQ_PREFETCH);
+
+  assign read_set = {s2_vaddr_reg[SET_W+13:14], l2_vaddr_reg[SET_W+13:14]};
+  assign read_page = {s2_vaddr_reg[13:12], l2_vaddr_reg[13:12]};
+  assign read_way = {s2_way_reg, l2_way_reg};
+  assign read_sp = {s2_sp_reg, l2_sp_reg};
+
+  wire [PPN_W-1:0] ld_ppn = read_ppn[0+:PPN_W] | vpn_to_ppn(l2_vpn & level_mask(read_level[1:0]));
+  wire [5:0] ld_perm = read_perm[5:0];
+  wire [2:0] ld_attr = read_attr[2:0];
+  wire [SIG_IDX_W-1:0] ld_sig_idx = read_sig[0+:SIG_IDX_W] ^ l2_folds_reg[read_level[1:0]*SIG_IDX_W+:SIG_IDX_W];
+  wire [LINE_W-1:0] ld_line_tr = {ld_ppn, l2_vaddr_reg[11:6]};
+  wire [LINE_W-1:0] ld_line_bare = l2_vaddr_reg[PA_W-1:6];
+
+  reg [SQ_DEPTH-1:0] ld_sig_tr;
+  reg [SQ_DEPTH-1:0] ld_sig_bare;
+
+  always @* begin
+    for (q = 0; q < SQ_DEPTH; q = q + 1) begin
+      ld_sig_tr[q] = l2_older_reg[q] && sq_sig_valid[q] && sq_sig[q*SIG_W+{{(32-SIG_IDX_W){1'b0}}, ld_sig_idx}];
+      ld_sig_bare[q] = l2_older_reg[q] && sq_sig_valid[q] && sq_sig[q*SIG_W+{{(32-SIG_IDX_W){1'b0}}, l2_bare_sig_reg}];
+    end
+  end
+
+  // join candidates for each t2
+  wire [NWALK-1:0] ld_new_vec = ld_new_valid_reg ? ({{(NWALK - 1) {1'b0}}, 1'b1} << ld_new_id_reg) : {NWALK{1'b0}};
+  wire [NWALK-1:0] st_new_vec = st_new_valid_reg ? ({{(NWALK - 1) {1'b0}}, 1'b1} << st_new_id_reg) : {NWALK{1'b0}};
+  wire [NWALK-1:0] ld_join_vec = l2_wmatch_reg | ({NWALK{l2_same_ld_reg}} & ld_new_vec)
+      | ({NWALK{l2_same_st_reg}} & st_new_vec);
+  wire [NWALK-1:0] st_join_vec = s2_wmatch_reg | ({NWALK{s2_same_ld_reg}} & ld_new_vec)
+      | ({NWALK{s2_same_st_reg}} & st_new_vec);
+  wire [WALK_W-1:0] ld_join_id = first_one_walk(ld_join_vec);
+  wire [WALK_W-1:0] st_join_id = first_one_walk(st_join_vec);
+  wire ld_join_ok = walk_busy_reg[ld_join_id] && !(f1_valid_reg && (f1_id_reg == ld_join_id));
+  wire st_join_ok = walk_busy_reg[st_join_id] && !(f1_valid_reg && (f1_id_reg == st_join_id));
+
+  // free walk slots
+  wire [NWALK-1:0] walk_free = ~walk_busy_reg;
+  wire [WALK_W-1:0] free_first = first_one_walk(walk_free);
+  wire [NWALK-1:0] walk_free_rest = walk_free & ~({{(NWALK - 1) {1'b0}}, 1'b1} << free_first);
+  wire [WALK_W-1:0] free_second = first_one_walk(walk_free_rest);
+  wire same_vpn_t2 = (l2_vpn == s2_vpn);
+
+  reg ld_alloc_need;
+  reg st_alloc_need;
+  reg st_alloc;
+  reg ld_alloc;
+  reg [WALK_W-1:0] ld_alloc_id;
+  reg ld_alloc_shared;
+
+  always @* begin
+    st_alloc = st_alloc_need && (|walk_free);
+    ld_alloc = 1'b0;
+    ld_alloc_shared = 1'b0;
+    ld_alloc_id = free_first;
+    if (ld_alloc_need) begin
+      if (st_alloc_need && same_vpn_t2) begin
+        ld_alloc_shared = st_alloc;
+      end else if (st_alloc) begin
+        ld_alloc = |walk_free_rest;
+        ld_alloc_id = free_second;
+      end else begin
+        ld_alloc = |walk_free;
+      end
+    end
+  end
+
+  // load t2 decision
+  reg ld_emit;
+  reg [`DVL_FILL_W-1:0] ld_emit_fill;
+  reg [`DVL_CAUSE_W-1:0] ld_emit_cause;
+  reg [LINE_W-1:0] ld_emit_line;
+  reg ld_emit_ni;
+  reg ld_fault_pulse;
+  reg ld_done;
+  reg ld_park;
+  reg ld_park_walk;
+  reg [WALK_W-1:0] ld_park_walk_id;
+  reg ld_park_noslot;
+  reg [SQ_DEPTH-1:0] ld_park_sig;
+  reg ld_park_ready;
+
+  always @* begin
+    ld_emit = 1'b0;
+    ld_emit_fill = `DVL_FILL_LIVE;
+    ld_emit_cause = {`DVL_CAUSE_W{1'b0}};
+    ld_emit_line = ld_line_tr;
+    ld_emit_ni = 1'b0;
+    ld_fault_pulse = 1'b0;
+    ld_done = 1'b0;
+    ld_park = 1'b0;
+    ld_park_walk = 1'b0;
+    ld_park_walk_id = ld_join_id;
+    ld_park_noslot = 1'b0;
+    ld_park_sig = {SQ_DEPTH{1'b0}};
+    ld_park_ready = 1'b0;
+    ld_alloc_need = 1'b0;
+    ld_flush_all = 1'b0;
+    if (ld_eval) begin
+      if (ld_dead_now) begin
+        ld_emit = !ld_prefetch;
+        ld_emit_fill = `DVL_FILL_DEAD;
+      end else if (l2_kind_reg == `DVL_REQ_MISALIGN) begin
+        ld_emit = 1'b1;
+        ld_emit_fill = `DVL_FILL_FAULT;
+        ld_emit_cause = `DVL_CAUSE_LD_MISALIGN;
+      end else if (l2_kind_reg == `DVL_REQ_END) begin
+        ld_emit = 1'b1;
+        ld_emit_fill = `DVL_FILL_END;
+      end else if (l2_fault_reg) begin
+        ld_emit = 1'b1;
+        ld_emit_fill = `DVL_FILL_FAULT;
+        ld_emit_cause = l2_fault_page_reg ? `DVL_CAUSE_LD_PAGE : `DVL_CAUSE_LD_ACCESS;
+        ld_fault_pulse = 1'b1;
+      end else if (l2_bare_reg) begin
+        if (ld_prefetch) begin
+          ld_emit = 1'b0;
+        end else if (l2_stale_reg) begin
+          ld_park = 1'b1;
+          ld_park_ready = 1'b1;
+        end else if (l2_bare_big_reg || l2_bare_attr_reg[ATTR_NOLOAD]) begin
+          ld_emit = 1'b1;
+          ld_emit_fill = `DVL_FILL_FAULT;
+          ld_emit_cause = `DVL_CAUSE_LD_ACCESS;
+          ld_fault_pulse = 1'b1;
+        end else if (ld_sig_bare != {SQ_DEPTH{1'b0}}) begin
+          ld_park = 1'b1;
+          ld_park_sig = ld_sig_bare;
+        end else begin
+          ld_emit = 1'b1;
+          ld_emit_line = ld_line_bare;
+          ld_emit_ni = l2_bare_attr_reg[ATTR_NI];
+        end
+      end else if (l2_noncanon_reg) begin
+        if (!ld_prefetch) begin
+          ld_emit = 1'b1;
+          ld_emit_fill = `DVL_FILL_FAULT;
+          ld_emit_cause = `DVL_CAUSE_LD_PAGE;
+          ld_fault_pulse = 1'b1;
+        end
+      end else if (l2_stale_reg) begin
+        ld_park = !ld_prefetch;
+        ld_park_ready = 1'b1;
+      end else if (!l2_hit_reg) begin
+        ld_flush_all = l2_multi_reg;
+        if (ld_join_vec != {NWALK{1'b0}}) begin
+          ld_park = !ld_prefetch;
+          ld_park_walk = ld_join_ok;
+          ld_park_ready = !ld_join_ok;
+        end else begin
+          ld_alloc_need = 1'b1;
+          ld_park = !ld_prefetch;
+          ld_park_walk = ld_alloc || ld_alloc_shared;
+          ld_park_walk_id = ld_alloc_shared ? free_first : ld_alloc_id;
+          ld_park_noslot = !ld_alloc && !ld_alloc_shared;
+          ld_park_ready = !ld_alloc && !ld_alloc_shared && f1_valid_reg;
+        end
+      end else if (ld_prefetch) begin
+        ld_emit = 1'b0;
+      end else if (load_perm_fault(ld_perm, csr_priv, csr_sum, csr_mxr)) begin
+        ld_emit = 1'b1;
+        ld_emit_fill = `DVL_FILL_FAULT;
+        ld_emit_cause = `DVL_CAUSE_LD_PAGE;
+        ld_fault_pulse = 1'b1;
+      end else if (read_big[0] || ld_attr[ATTR_NOLOAD]) begin
+        ld_emit = 1'b1;
+        ld_emit_fill = `DVL_FILL_FAULT;
+        ld_emit_cause = `DVL_CAUSE_LD_ACCESS;
+        ld_fault_pulse = 1'b1;
+      end else if (ld_sig_tr != {SQ_DEPTH{1'b0}}) begin
+        ld_park = 1'b1;
+        ld_park_sig = ld_sig_tr;
+      end else begin
+        ld_emit = 1'b1;
+        ld_emit_ni = ld_attr[ATTR_NI];
+      end
+      ld_done = !ld_park;
+    end
+  end
+
+  // park queue
+  wire park_alloc_ok;
+  wire [PARK_W-1:0] park_alloc_index;
+  wire release_valid;
+  wire [PARK_W-1:0] release_index;
+  wire [AGE_W-1:0] release_age;
+  wire [`DVL_REQ_W-1:0] release_kind;
+  wire [63:0] release_vaddr;
+  wire [SLOT_W-1:0] release_slot;
+  wire release_dead;
+  wire release_fault;
+  wire release_fault_page;
+  wire park_busy;
+
+  wire l1_advance = l1_valid_reg && !(l2_valid_reg && ld_stall);
+  wire l1_open = !l1_valid_reg || l1_advance;
+  wire take_release = release_valid && l1_open && !rst;
+  assign ldreq_ready = l1_open && !release_valid && park_alloc_ok && !rst;
+  wire take_new = ldreq_valid && ldreq_ready;
+
+  dvl_tlb_park #(
+      .NPARK(NPARK),
+      .NWALK(NWALK),
+      .SQ_DEPTH(SQ_DEPTH),
+      .AGE_W(AGE_W),
+      .SLOT_W(SLOT_W),
+      .PARK_W(PARK_W),
+      .WALK_W(WALK_W)
+  ) u_park (
+      .clk(clk),
+      .rst(rst),
+      .flush_valid(s_flush_valid),
+      .flush_age(s_flush_age),
+      .cancel_valid(cancel_valid),
+      .cancel_age(cancel_age),
+      .alloc_valid(take_new),
+      .alloc_age(ldreq_age),
+      .alloc_kind(ldreq_kind),
+      .alloc_vaddr(ldreq_vaddr),
+      .alloc_slot(ldreq_slot),
+      .alloc_ok(park_alloc_ok),
+      .alloc_index(park_alloc_index),
+      .park_valid(ld_park),
+      .park_index(l2_entry_reg),
+      .park_walk(ld_park_walk),
+      .park_walk_id(ld_park_walk_id),
+      .park_noslot(ld_park_noslot),
+      .park_sig(ld_park_sig),
+      .park_ni(1'b0),
+      .park_ready(ld_park_ready),
+      .done_valid(ld_done),
+      .done_index(l2_entry_reg),
+      .release_take(take_release),
+      .release_valid(release_valid),
+      .release_index(release_index),
+      .release_age(release_age),
+      .release_kind(release_kind),
+      .release_vaddr(release_vaddr),
+      .release_slot(release_slot),
+      .release_dead(release_dead),
+      .release_fault(release_fault),
+      .release_fault_page(release_fault_page),
+      .walk_event_valid(f1_valid_reg),
+      .walk_event_id(f1_id_reg),
+      .walk_event_fault(f1_fault),
+      .walk_event_page(f1_fault_page),
+      .sq_sig_valid(sq_sig_valid),
+      .busy(park_busy)
+  );
+
+  // load t1 register
+  always @(posedge clk) begin
+    if (rst) begin
+      l1_valid_reg <= 1'b0;
+    end else if (take_release) begin
+      l1_valid_reg <= 1'b1;
+      l1_entry_reg <= release_index;
+      l1_age_reg <= release_age;
+      l1_kind_reg <= release_kind;
+      l1_vaddr_reg <= release_vaddr;
+      l1_slot_reg <= release_slot;
+      l1_dead_reg <= release_dead || killed_by_flush(release_age, s_flush_valid, s_flush_age)
+          || (cancel_valid && (cancel_age == release_age));
+      l1_fault_reg <= release_fault;
+      l1_fault_page_reg <= release_fault_page;
+    end else if (take_new) begin
+      l1_valid_reg <= 1'b1;
+      l1_entry_reg <= park_alloc_index;
+      l1_age_reg <= ldreq_age;
+      l1_kind_reg <= ldreq_kind;
+      l1_vaddr_reg <= ldreq_vaddr;
+      l1_slot_reg <= ldreq_slot;
+      l1_dead_reg <= load_kill_new;
+      l1_fault_reg <= 1'b0;
+      l1_fault_page_reg <= 1'b0;
+    end else if (l1_advance) begin
+      l1_valid_reg <= 1'b0;
+    end else if (l1_valid_reg) begin
+      l1_dead_reg <= l1_dead_reg || killed_by_flush(l1_age_reg, s_flush_valid, s_flush_age)
+          || (cancel_valid && (cancel_age == l1_age_reg));
+    end
+  end
+
+  // load t2 register
+  wire walk_alloc_now = st_alloc || ld_alloc;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      l2_valid_reg <= 1'b0;
+    end else if (l1_advance) begin
+      l2_valid_reg <= 1'b1;
+      l2_entry_reg <= l1_entry_reg;
+      l2_age_reg <= l1_age_reg;
+      l2_kind_reg <= l1_kind_reg;
+      l2_vaddr_reg <= l1_vaddr_reg;
+      l2_slot_reg <= l1_slot_reg;
+      l2_dead_reg <= l1_dead_reg || killed_by_flush(l1_age_reg, s_flush_valid, s_flush_age)
+          || (cancel_valid && (cancel_age == l1_age_reg));
+      l2_fault_reg <= l1_fault_reg;
+      l2_fault_page_reg <= l1_fault_page_reg;
+      l2_stale_reg <= array_write;
+      l2_way_reg <= l1_way_hit;
+      l2_sp_reg <= l1_sp_hit;
+      l2_hit_reg <= l1_hit;
+      l2_multi_reg <= l1_multi;
+      l2_noncanon_reg <= noncanonical(l1_vaddr_reg[63:38], csr_satp_mode);
+      l2_bare_reg <= bare_mode;
+      l2_bare_big_reg <= (l1_vaddr_reg >> PA_W) != 64'd0;
+      l2_bare_attr_reg <= direct_attr[2:0];
+      l2_bare_sig_reg <= sig_fold(l1_vaddr_reg[PA_W-1:6]);
+      l2_folds_reg <= page_folds(l1_vaddr_reg[38:6]);
+      l2_wmatch_reg <= l1_wmatch;
+      l2_same_ld_reg <= l2_valid_reg && (l2_vpn == l1_vpn);
+      l2_same_st_reg <= s2_valid_reg && (s2_vpn == l1_vpn);
+      l2_older_reg <= l1_older;
+    end else if (ld_eval) begin
+      l2_valid_reg <= 1'b0;
+    end else if (l2_valid_reg) begin
+      l2_dead_reg <= ld_dead_now;
+      l2_stale_reg <= l2_stale_reg || array_write || walk_alloc_now;
+      l2_wmatch_reg <= ld_join_vec;
+      l2_same_ld_reg <= 1'b0;
+      l2_same_st_reg <= 1'b0;
+    end
+  end
+
+  // load output
+  reg [AGE_W-1:0] tk_age_reg;
+  reg [SLOT_W-1:0] tk_slot_reg;
+  reg [`DVL_FILL_W-1:0] tk_fill_reg;
+  reg [`DVL_CAUSE_W-1:0] tk_cause_reg;
+  reg [LINE_W-1:0] tk_line_reg;
+  reg tk_ni_reg;
+  reg ld_fault_valid_reg;
+  reg [AGE_W-1:0] ld_fault_age_reg;
+  wire tk_kill = killed_by_flush(tk_age_reg, s_flush_valid, s_flush_age)
+      || (cancel_valid && (cancel_age == tk_age_reg));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tk_valid_reg <= 1'b0;
+      ld_fault_valid_reg <= 1'b0;
+    end else begin
+      if (ld_emit) begin
+        tk_valid_reg <= 1'b1;
+        tk_age_reg <= l2_age_reg;
+        tk_slot_reg <= l2_slot_reg;
+        tk_fill_reg <= ld_emit_fill;
+        tk_cause_reg <= ld_emit_cause;
+        tk_line_reg <= ld_emit_line;
+        tk_ni_reg <= ld_emit_ni;
+      end else if (tk_ready) begin
+        tk_valid_reg <= 1'b0;
+      end else if (tk_valid_reg && tk_kill) begin
+        tk_fill_reg <= `DVL_FILL_DEAD;
+      end
+      ld_fault_valid_reg <= ld_fault_pulse;
+      ld_fault_age_reg <= l2_age_reg;
+    end
+  end
+
+  assign tk_valid = tk_valid_reg;
+  assign tk_age = tk_age_reg;
+  assign tk_slot = tk_slot_reg;
+  assign tk_fill = tk_fill_reg;
+  assign tk_cause = tk_cause_reg;
+  assign tk_line = tk_line_reg;
+  assign tk_ni = tk_ni_reg;
+  assign ld_fault_valid = ld_fault_valid_reg;
+  assign ld_fault_age = ld_fault_age_reg;
+
+  // store t2 conditions
+  reg sp_valid_reg;
+  wire st_blocked = s2_wait_walk_reg || s2_wait_slot_reg || s2_retry_reg;
+  wire st_out_stall = s2_pass2_reg && sp_valid_reg && !sp_ready;
+  wire st_translate = ((s2_kind_reg == `DVL_REQ_LINE) || (s2_kind_reg == `DVL_REQ_PREFETCH)) && !s2_fault_reg
+      && !s2_bare_reg && !s2_noncanon_reg;
+  wire st_bare_line = (s2_kind_reg == `DVL_REQ_LINE) && !s2_fault_reg && s2_bare_reg;
+  wire st_need_walk = (st_translate && (s2_stale_reg || !s2_hit_reg)) || (st_bare_line && s2_stale_reg);
+  wire st_active = s2_valid_reg && !st_blocked && !st_kill_now;
+  wire st_emit = st_active && !st_need_walk && !st_out_stall;
+  wire st_miss = st_active && st_need_walk;
+  wire s2_finish = s2_valid_reg && (st_kill_now || st_emit);
+
+  wire [PPN_W-1:0] st_ppn = read_ppn[PPN_W+:PPN_W] | vpn_to_ppn(s2_vpn & level_mask(read_level[3:2]));
+  wire [5:0] st_perm = read_perm[11:6];
+  wire [2:0] st_attr = read_attr[5:3];
+  wire [SIG_IDX_W-1:0] st_sig_tr = read_sig[SIG_IDX_W+:SIG_IDX_W] ^ s2_folds_reg[read_level[3:2]*SIG_IDX_W+:SIG_IDX_W];
+
+  // store t2 result
+  reg st_fault;
+  reg [`DVL_CAUSE_W-1:0] st_cause;
+  reg [`DVL_FILL_W-1:0] st_fill;
+  reg [LINE_W-1:0] st_line;
+  reg st_ni;
+  reg [SIG_IDX_W-1:0] st_sig_idx;
+
+  always @* begin
+    st_fault = 1'b0;
+    st_cause = {`DVL_CAUSE_W{1'b0}};
+    st_fill = `DVL_FILL_LIVE;
+    st_line = {st_ppn, s2_vaddr_reg[11:6]};
+    st_ni = 1'b0;
+    st_sig_idx = {SIG_IDX_W{1'b0}};
+    if (s2_kind_reg == `DVL_REQ_MISALIGN) begin
+      st_fault = 1'b1;
+      st_cause = `DVL_CAUSE_ST_MISALIGN;
+    end else if (s2_kind_reg == `DVL_REQ_END) begin
+      st_fill = `DVL_FILL_END;
+    end else if (s2_fault_reg) begin
+      st_fault = 1'b1;
+      st_cause = s2_fault_page_reg ? `DVL_CAUSE_ST_PAGE : `DVL_CAUSE_ST_ACCESS;
+    end else if (s2_bare_reg) begin
+      st_line = s2_vaddr_reg[PA_W-1:6];
+      if (s2_bare_big_reg || s2_bare_attr_reg[ATTR_NOSTORE]) begin
+        st_fault = 1'b1;
+        st_cause = `DVL_CAUSE_ST_ACCESS;
+      end else begin
+        st_ni = s2_bare_attr_reg[ATTR_NI];
+        st_sig_idx = s2_bare_sig_reg;
+      end
+    end else if (s2_noncanon_reg) begin
+      st_fault = 1'b1;
+      st_cause = `DVL_CAUSE_ST_PAGE;
+    end else if (store_perm_fault(st_perm, csr_priv, csr_sum)) begin
+      st_fault = 1'b1;
+      st_cause = `DVL_CAUSE_ST_PAGE;
+    end else if (read_big[1] || st_attr[ATTR_NOSTORE]) begin
+      st_fault = 1'b1;
+      st_cause = `DVL_CAUSE_ST_ACCESS;
+    end else begin
+      st_ni = st_attr[ATTR_NI];
+      st_sig_idx = st_sig_tr;
+    end
+    if (st_fault) st_fill = `DVL_FILL_FAULT;
+  end
+
+  // store miss handling
+  reg st_join;
+  reg st_replay;
+  reg st_wait_slot;
+
+  always @* begin
+    st_alloc_need = 1'b0;
+    st_join = 1'b0;
+    st_replay = 1'b0;
+    st_wait_slot = 1'b0;
+    st_flush_all = 1'b0;
+    if (st_miss) begin
+      if (s2_stale_reg) begin
+        st_replay = 1'b1;
+      end else if (st_join_vec != {NWALK{1'b0}}) begin
+        st_flush_all = s2_multi_reg;
+        st_join = st_join_ok;
+        st_replay = !st_join_ok;
+      end else begin
+        st_flush_all = s2_multi_reg;
+        st_alloc_need = 1'b1;
+        st_wait_slot = !(|walk_free) && !f1_valid_reg;
+        st_replay = !(|walk_free) && f1_valid_reg;
+      end
+    end
+  end
+
+  // store t1 and t2 registers
+  wire s1_advance = s1_valid_reg && (!s2_valid_reg || s2_finish);
+  assign streq_ready = !rst && (!s1_valid_reg || s1_advance);
+  wire st_take = streq_valid && streq_ready;
+  wire st_event = f1_valid_reg && s2_wait_walk_reg && (f1_id_reg == s2_walk_id_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+    end else if (st_take) begin
+      s1_valid_reg <= !killed_by_flush(streq_age, s_flush_valid, s_flush_age);
+      s1_age_reg <= streq_age;
+      s1_sq_reg <= streq_sq;
+      s1_pass2_reg <= streq_pass2;
+      s1_kind_reg <= streq_kind;
+      s1_last_reg <= streq_last;
+      s1_vaddr_reg <= streq_vaddr;
+      s1_vend_reg <= streq_vend;
+      s1_elem_reg <= streq_elem;
+      s1_ofs_reg <= streq_ofs;
+      s1_map_reg <= streq_map;
+      s1_count_reg <= streq_count;
+    end else if (s1_advance || killed_by_flush(s1_age_reg, s_flush_valid, s_flush_age)) begin
+      s1_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+      s2_wait_walk_reg <= 1'b0;
+      s2_wait_slot_reg <= 1'b0;
+      s2_retry_reg <= 1'b0;
+    end else if (s1_advance) begin
+      s2_valid_reg <= !killed_by_flush(s1_age_reg, s_flush_valid, s_flush_age);
+      s2_age_reg <= s1_age_reg;
+      s2_sq_reg <= s1_sq_reg;
+      s2_pass2_reg <= s1_pass2_reg;
+      s2_kind_reg <= s1_kind_reg;
+      s2_last_reg <= s1_last_reg;
+      s2_vaddr_reg <= s1_vaddr_reg;
+      s2_vend_reg <= s1_vend_reg;
+      s2_elem_reg <= s1_elem_reg;
+      s2_ofs_reg <= s1_ofs_reg;
+      s2_map_reg <= s1_map_reg;
+      s2_count_reg <= s1_count_reg;
+      s2_wait_walk_reg <= 1'b0;
+      s2_wait_slot_reg <= 1'b0;
+      s2_retry_reg <= 1'b0;
+      s2_fault_reg <= 1'b0;
+      s2_fault_page_reg <= 1'b0;
+    end else if (s2_finish) begin
+      s2_valid_reg <= 1'b0;
+      s2_wait_walk_reg <= 1'b0;
+      s2_wait_slot_reg <= 1'b0;
+      s2_retry_reg <= 1'b0;
+    end else if (s2_valid_reg) begin
+      if (s2_retry_reg) s2_retry_reg <= 1'b0;
+      if (st_event) begin
+        s2_wait_walk_reg <= 1'b0;
+        if (f1_fault) begin
+          s2_fault_reg <= 1'b1;
+          s2_fault_page_reg <= f1_fault_page;
+        end else begin
+          s2_retry_reg <= 1'b1;
+        end
+      end
+      if (s2_wait_slot_reg && f1_valid_reg) begin
+        s2_wait_slot_reg <= 1'b0;
+        s2_retry_reg <= 1'b1;
+      end
+      if (st_replay) s2_retry_reg <= 1'b1;
+      if (st_join) begin
+        s2_wait_walk_reg <= 1'b1;
+        s2_walk_id_reg <= st_join_id;
+      end
+      if (st_alloc) begin
+        s2_wait_walk_reg <= 1'b1;
+        s2_walk_id_reg <= free_first;
+      end
+      if (st_wait_slot) s2_wait_slot_reg <= 1'b1;
+    end
+  end
+
+  // store t1 results, captured on entry to t2 and on a retry
+  wire st_capture = s1_advance || st_retry_now;
+
+  always @(posedge clk) begin
+    if (st_capture) begin
+      s2_stale_reg <= array_write;
+      s2_way_reg <= st_t1_way_hit;
+      s2_sp_reg <= st_t1_sp_hit;
+      s2_hit_reg <= st_t1_hit;
+      s2_multi_reg <= st_t1_multi;
+      s2_noncanon_reg <= noncanonical(st_t1_vaddr[63:38], csr_satp_mode);
+      s2_bare_reg <= bare_mode;
+      s2_bare_big_reg <= (st_t1_vaddr >> PA_W) != 64'd0;
+      s2_bare_attr_reg <= direct_attr[5:3];
+      s2_bare_sig_reg <= sig_fold(st_t1_vaddr[PA_W-1:6]);
+      s2_folds_reg <= page_folds(st_t1_vaddr[38:6]);
+      s2_wmatch_reg <= st_t1_wmatch;
+      s2_same_ld_reg <= l2_valid_reg && (l2_vpn == st_t1_vpn);
+      s2_same_st_reg <= s2_valid_reg && !st_retry_now && (s2_vpn == st_t1_vpn);
+    end else if (s2_valid_reg) begin
+      s2_stale_reg <= s2_stale_reg || array_write;
+      s2_same_ld_reg <= 1'b0;
+      s2_same_st_reg <= 1'b0;
+    end
+  end
+
+  // store outputs
+  reg p1_valid_reg;
+  reg [SQ_W-1:0] p1_sq_reg;
+  reg p1_last_reg;
+  reg p1_fault_reg;
+  reg [`DVL_CAUSE_W-1:0] p1_cause_reg;
+  reg [VL_W-1:0] p1_elem_reg;
+  reg [63:0] p1_va_lo_reg;
+  reg [63:0] p1_va_hi_reg;
+  reg [SIG_IDX_W-1:0] p1_sig_idx_reg;
+
+  reg [AGE_W-1:0] sp_age_reg;
+  reg [`DVL_FILL_W-1:0] sp_fill_reg;
+  reg [`DVL_CAUSE_W-1:0] sp_cause_reg;
+  reg [LINE_W-1:0] sp_line_reg;
+  reg sp_ni_reg;
+  reg sp_last_reg;
+  reg [VL_W-1:0] sp_elem_reg;
+  reg [5:0] sp_ofs_reg;
+  reg [MAP_W-1:0] sp_map_reg;
+  reg [COUNT_W-1:0] sp_count_reg;
+  reg [63:0] sp_vaddr_reg;
+  wire sp_kill = killed_by_flush(sp_age_reg, s_flush_valid, s_flush_age);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_valid_reg <= 1'b0;
+      sp_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= st_emit && !s2_pass2_reg;
+      if (st_emit && !s2_pass2_reg) begin
+        p1_sq_reg <= s2_sq_reg;
+        p1_last_reg <= s2_last_reg;
+        p1_fault_reg <= st_fault;
+        p1_cause_reg <= st_cause;
+        p1_elem_reg <= s2_elem_reg;
+        p1_va_lo_reg <= s2_vaddr_reg;
+        p1_va_hi_reg <= s2_vend_reg;
+        p1_sig_idx_reg <= st_sig_idx;
+      end
+      if (st_emit && s2_pass2_reg) begin
+        sp_valid_reg <= 1'b1;
+        sp_age_reg <= s2_age_reg;
+        sp_fill_reg <= st_fill;
+        sp_cause_reg <= st_cause;
+        sp_line_reg <= st_line;
+        sp_ni_reg <= st_ni;
+        sp_last_reg <= s2_last_reg;
+        sp_elem_reg <= s2_elem_reg;
+        sp_ofs_reg <= s2_ofs_reg;
+        sp_map_reg <= s2_map_reg;
+        sp_count_reg <= s2_count_reg;
+        sp_vaddr_reg <= s2_vaddr_reg;
+      end else if (sp_valid_reg && (sp_ready || sp_kill)) begin
+        sp_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign p1_valid = p1_valid_reg;
+  assign p1_sq = p1_sq_reg;
+  assign p1_last = p1_last_reg;
+  assign p1_fault = p1_fault_reg;
+  assign p1_cause = p1_cause_reg;
+  assign p1_elem = p1_elem_reg;
+  assign p1_tval = p1_va_lo_reg;
+  assign p1_va_lo = p1_va_lo_reg;
+  assign p1_va_hi = p1_va_hi_reg;
+  assign p1_sig_idx = p1_sig_idx_reg;
+  assign sp_valid = sp_valid_reg;
+  assign sp_age = sp_age_reg;
+  assign sp_fill = sp_fill_reg;
+  assign sp_cause = sp_cause_reg;
+  assign sp_line = sp_line_reg;
+  assign sp_ni = sp_ni_reg;
+  assign sp_last = sp_last_reg;
+  assign sp_elem = sp_elem_reg;
+  assign sp_ofs = sp_ofs_reg;
+  assign sp_map = sp_map_reg;
+  assign sp_count = sp_count_reg;
+  assign sp_vaddr = sp_vaddr_reg;
+
+  // walk slot state
+  reg req_hold_reg;
+  reg [WALK_W-1:0] req_hold_id_reg;
+  wire [WALK_W-1:0] req_id = req_hold_reg ? req_hold_id_reg : first_one_walk(walk_busy_reg & ~walk_sent_reg);
+  assign m_ptw_req_valid = |(walk_busy_reg & ~walk_sent_reg);
+  assign m_ptw_req_id = req_id;
+  assign m_ptw_req_vpn = walk_vpn_reg[req_id*VPN_W+:VPN_W];
+
+  reg [NWALK-1:0] walk_busy_next;
+  reg [NWALK-1:0] walk_sent_next;
+  reg [NWALK-1:0] walk_inval_next;
+
+  always @* begin
+    walk_busy_next = walk_busy_reg;
+    walk_sent_next = walk_sent_reg;
+    walk_inval_next = walk_inval_reg;
+    if (m_ptw_req_valid && m_ptw_req_ready) walk_sent_next[req_id] = 1'b1;
+    if (f1_valid_reg) walk_busy_next[f1_id_reg] = 1'b0;
+    if (st_alloc) begin
+      walk_busy_next[free_first] = 1'b1;
+      walk_sent_next[free_first] = 1'b0;
+      walk_inval_next[free_first] = 1'b0;
+    end
+    if (ld_alloc) begin
+      walk_busy_next[ld_alloc_id] = 1'b1;
+      walk_sent_next[ld_alloc_id] = 1'b0;
+      walk_inval_next[ld_alloc_id] = 1'b0;
+    end
+    if (walk_inval_event) walk_inval_next = walk_inval_next | walk_busy_next;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_busy_reg <= {NWALK{1'b0}};
+      walk_sent_reg <= {NWALK{1'b0}};
+      walk_inval_reg <= {NWALK{1'b0}};
+      req_hold_reg <= 1'b0;
+      ld_new_valid_reg <= 1'b0;
+      st_new_valid_reg <= 1'b0;
+    end else begin
+      walk_busy_reg <= walk_busy_next;
+      walk_sent_reg <= walk_sent_next;
+      walk_inval_reg <= walk_inval_next;
+      req_hold_reg <= m_ptw_req_valid && !m_ptw_req_ready;
+      req_hold_id_reg <= req_id;
+      ld_new_valid_reg <= ld_alloc || ld_alloc_shared;
+      ld_new_id_reg <= ld_alloc_shared ? free_first : ld_alloc_id;
+      st_new_valid_reg <= st_alloc;
+      st_new_id_reg <= free_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_alloc) walk_vpn_reg[free_first*VPN_W+:VPN_W] <= s2_vpn;
+    if (ld_alloc) walk_vpn_reg[ld_alloc_id*VPN_W+:VPN_W] <= l2_vpn;
+  end
+
+  assign idle = !l1_valid_reg && !l2_valid_reg && !park_busy && !s1_valid_reg && !s2_valid_reg
+      && !tk_valid_reg && !sp_valid_reg && !p1_valid_reg && !ld_fault_valid_reg && !f1_valid_reg
+      && (walk_busy_reg == {NWALK{1'b0}});
+
+endmodule

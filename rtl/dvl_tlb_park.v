@@ -1,0 +1,204 @@
+`include "dvl_defs.vh"
+
+module dvl_tlb_park #(
+    parameter NPARK = 8,
+    parameter NWALK = 2,
+    parameter SQ_DEPTH = 8,
+    parameter AGE_W = 8,
+    parameter SLOT_W = 7,
+    parameter PARK_W = (NPARK > 1) ? $clog2(NPARK) : 1,
+    parameter WALK_W = (NWALK > 1) ? $clog2(NWALK) : 1
+) (
+    input clk,
+    input rst,
+
+    input             flush_valid,
+    input [AGE_W-1:0] flush_age,
+    input             cancel_valid,
+    input [AGE_W-1:0] cancel_age,
+
+    // entry reserved when a request enters t1
+    input                   alloc_valid,
+    input  [     AGE_W-1:0] alloc_age,
+    input  [`DVL_REQ_W-1:0] alloc_kind,
+    input  [          63:0] alloc_vaddr,
+    input  [    SLOT_W-1:0] alloc_slot,
+    output                  alloc_ok,
+    output [    PARK_W-1:0] alloc_index,
+
+    // t2 parks or retires its entry
+    input                park_valid,
+    input [PARK_W-1:0]   park_index,
+    input                park_walk,
+    input [WALK_W-1:0]   park_walk_id,
+    input                park_noslot,
+    input [SQ_DEPTH-1:0] park_sig,
+    input                park_ni,
+    input                park_ready,
+    input                done_valid,
+    input [PARK_W-1:0]   done_index,
+
+    // release to t1
+    input                   release_take,
+    output                  release_valid,
+    output [    PARK_W-1:0] release_index,
+    output [     AGE_W-1:0] release_age,
+    output [`DVL_REQ_W-1:0] release_kind,
+    output [          63:0] release_vaddr,
+    output [    SLOT_W-1:0] release_slot,
+    output                  release_dead,
+    output                  release_fault,
+    output                  release_fault_page,
+
+    // wake-up events
+    input                walk_event_valid,
+    input [WALK_W-1:0]   walk_event_id,
+    input                walk_event_fault,
+    input                walk_event_page,
+    input [SQ_DEPTH-1:0] sq_sig_valid,
+
+    output             busy
+);
+
+  `include "dvl_func.vh"
+
+  reg  [         NPARK-1:0] own_reg;
+  reg  [         NPARK-1:0] parked_reg;
+  reg  [         NPARK-1:0] ready_reg;
+  reg  [         NPARK-1:0] dead_reg;
+  reg  [         NPARK-1:0] wait_walk_reg;
+  reg  [  NPARK*WALK_W-1:0] walk_id_reg;
+  reg  [         NPARK-1:0] wait_slot_reg;
+  reg  [NPARK*SQ_DEPTH-1:0] sig_mask_reg;
+  // the non-idempotent wait is held but not yet released on commit
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [         NPARK-1:0] ni_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [         NPARK-1:0] fault_reg;
+  reg  [         NPARK-1:0] fault_page_reg;
+
+  reg  [   NPARK*AGE_W-1:0] age_reg;
+  reg  [NPARK*`DVL_REQ_W-1:0] kind_reg;
+  reg  [      NPARK*64-1:0] vaddr_reg;
+  reg  [  NPARK*SLOT_W-1:0] slot_reg;
+
+  // free entry and release choice
+  reg  [        PARK_W-1:0] free_index;
+  reg  [        PARK_W-1:0] pick_index;
+  integer i;
+
+  always @* begin
+    free_index = {PARK_W{1'b0}};
+    pick_index = {PARK_W{1'b0}};
+    for (i = NPARK - 1; i >= 0; i = i - 1) begin
+      if (!own_reg[i]) free_index = i[PARK_W-1:0];
+      if (parked_reg[i] && ready_reg[i]) pick_index = i[PARK_W-1:0];
+    end
+  end
+
+  assign alloc_ok = !(&own_reg);
+  assign alloc_index = free_index;
+  assign release_valid = |(parked_reg & ready_reg);
+  assign release_index = pick_index;
+  assign release_age = age_reg[pick_index*AGE_W+:AGE_W];
+  assign release_kind = kind_reg[pick_index*`DVL_REQ_W+:`DVL_REQ_W];
+  assign release_vaddr = vaddr_reg[pick_index*64+:64];
+  assign release_slot = slot_reg[pick_index*SLOT_W+:SLOT_W];
+  assign release_dead = dead_reg[pick_index];
+  assign release_fault = fault_reg[pick_index];
+  assign release_fault_page = fault_page_reg[pick_index];
+  assign busy = |own_reg;
+
+  // entry state
+  reg [NPARK-1:0] kill;
+  reg [NPARK-1:0] wake;
+  integer e;
+
+  always @* begin
+    for (e = 0; e < NPARK; e = e + 1) begin
+      kill[e] = (flush_valid && age_younger(age_reg[e*AGE_W+:AGE_W], flush_age))
+          || (cancel_valid && (cancel_age == age_reg[e*AGE_W+:AGE_W]));
+      wake[e] = (wait_walk_reg[e] && walk_event_valid && (walk_id_reg[e*WALK_W+:WALK_W] == walk_event_id))
+          || (wait_slot_reg[e] && walk_event_valid)
+          || ((sig_mask_reg[e*SQ_DEPTH+:SQ_DEPTH] & ~sq_sig_valid) != {SQ_DEPTH{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      own_reg <= {NPARK{1'b0}};
+      parked_reg <= {NPARK{1'b0}};
+      ready_reg <= {NPARK{1'b0}};
+      dead_reg <= {NPARK{1'b0}};
+      wait_walk_reg <= {NPARK{1'b0}};
+      wait_slot_reg <= {NPARK{1'b0}};
+      sig_mask_reg <= {NPARK * SQ_DEPTH{1'b0}};
+      ni_reg <= {NPARK{1'b0}};
+      fault_reg <= {NPARK{1'b0}};
+      fault_page_reg <= {NPARK{1'b0}};
+    end else begin
+      for (e = 0; e < NPARK; e = e + 1) begin
+        if (parked_reg[e] && kill[e]) begin
+          dead_reg[e] <= 1'b1;
+          ready_reg[e] <= 1'b1;
+        end
+        if (parked_reg[e] && !ready_reg[e]) begin
+          if (wake[e]) ready_reg[e] <= 1'b1;
+          if (wait_walk_reg[e] && walk_event_valid && (walk_id_reg[e*WALK_W+:WALK_W] == walk_event_id)
+              && walk_event_fault) begin
+            fault_reg[e] <= 1'b1;
+            fault_page_reg[e] <= walk_event_page;
+          end
+        end
+      end
+
+      if (release_take) begin
+        parked_reg[pick_index] <= 1'b0;
+        ready_reg[pick_index] <= 1'b0;
+        wait_walk_reg[pick_index] <= 1'b0;
+        wait_slot_reg[pick_index] <= 1'b0;
+        sig_mask_reg[pick_index*SQ_DEPTH+:SQ_DEPTH] <= {SQ_DEPTH{1'b0}};
+        ni_reg[pick_index] <= 1'b0;
+      end
+
+      if (park_valid) begin
+        parked_reg[park_index] <= 1'b1;
+        ready_reg[park_index] <= park_ready;
+        dead_reg[park_index] <= 1'b0;
+        wait_walk_reg[park_index] <= park_walk;
+        walk_id_reg[park_index*WALK_W+:WALK_W] <= park_walk_id;
+        wait_slot_reg[park_index] <= park_noslot;
+        sig_mask_reg[park_index*SQ_DEPTH+:SQ_DEPTH] <= park_sig;
+        ni_reg[park_index] <= park_ni;
+        fault_reg[park_index] <= 1'b0;
+        fault_page_reg[park_index] <= 1'b0;
+      end
+
+      if (done_valid) own_reg[done_index] <= 1'b0;
+
+      if (alloc_valid) begin
+        own_reg[free_index] <= 1'b1;
+        parked_reg[free_index] <= 1'b0;
+        ready_reg[free_index] <= 1'b0;
+        dead_reg[free_index] <= 1'b0;
+        wait_walk_reg[free_index] <= 1'b0;
+        wait_slot_reg[free_index] <= 1'b0;
+        sig_mask_reg[free_index*SQ_DEPTH+:SQ_DEPTH] <= {SQ_DEPTH{1'b0}};
+        ni_reg[free_index] <= 1'b0;
+        fault_reg[free_index] <= 1'b0;
+        fault_page_reg[free_index] <= 1'b0;
+      end
+    end
+  end
+
+  // request payload, no reset
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      age_reg[free_index*AGE_W+:AGE_W] <= alloc_age;
+      kind_reg[free_index*`DVL_REQ_W+:`DVL_REQ_W] <= alloc_kind;
+      vaddr_reg[free_index*64+:64] <= alloc_vaddr;
+      slot_reg[free_index*SLOT_W+:SLOT_W] <= alloc_slot;
+    end
+  end
+
+endmodule
