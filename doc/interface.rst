@@ -1091,6 +1091,9 @@ younger than F. A squashed op never completes (apart from the flush cycle
 case under `Completion`_), writes no lane register after the flush cycle
 and never puts a store byte on the write channel. A pending micro-op younger than F is
 withdrawn by the issue logic in the flush cycle and is not presented again.
+After an op completes with TRAP, the issue logic flushes every op younger
+than it, because a younger store could otherwise never be committed and the
+unit would wait for it without end.
 The unit may go on reading memory, lane rows and page tables for a squashed
 op for a while after the flush, and ``idle`` stays low until that has ended.
 

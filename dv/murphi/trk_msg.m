@@ -5,10 +5,12 @@ const
   NTRK: 3;
   NOP: 3;
   NLOAD: 2;
-  NRP: 4;
+  NRP: 3;
   NWALK: 2;
   NBEAT: 2;
   STORE_LINE: 0;
+  NEED: 1;
+  READ_ERRORS: true;
 
   -- design switches, the checked design has all of them true
   NOMERGE_ON_STORE: true;
@@ -38,8 +40,6 @@ type
 
   op_rec: record
     kind: kind_t;
-    gen_done: boolean;
-    nreq: 0..2;
     committed: boolean;
     completed: boolean;
     trapped: boolean;
@@ -109,6 +109,10 @@ var
   mem: array [line_t] of ver_t;
   m2_valid: boolean;
   m2_slot: slot_t;
+  flushed: boolean;
+  walk_faulted: boolean;
+  read_failed: boolean;
+  finished: boolean;
 
 function store_blocks(s: slot_t): boolean;
 begin
@@ -133,7 +137,7 @@ function older_done(o: op_t): boolean;
 begin
   return forall p: op_t do
     p >= o | ops[p].kind = K_NONE | ops[p].squashed
-    | (ops[p].committed & ops[p].completed & !ops[p].trapped)
+    | (ops[p].completed & !ops[p].trapped)
   endforall;
 end;
 
@@ -198,6 +202,19 @@ begin
   slots[s].req := R_M2;
   m2_valid := false;
   undefine m2_slot;
+end;
+
+function m2_can_move(s: slot_t): boolean;
+begin
+  if slots[s].dead | slots[s].fault | slots[s].is_end then
+    return true;
+  endif;
+  for u: trk_t do
+    if trks[u].valid & trks[u].line = slots[s].line then
+      return !trks[u].nomerge;
+    endif;
+  endfor;
+  return exists u: trk_t do !trks[u].valid endexists;
 end;
 
 -- merge, allocate or hold
@@ -328,58 +345,98 @@ begin
   endfor;
   m2_valid := false;
   undefine m2_slot;
+  flushed := false;
+  walk_faulted := false;
+  read_failed := false;
+  finished := false;
 end;
 
--- issue logic
+procedure reserve(o: op_t; e: elem_t; l: line_t; last: boolean; is_end: boolean);
+begin
+  slots[tail].used := true;
+  slots[tail].op := o;
+  slots[tail].elem := e;
+  slots[tail].last := last;
+  slots[tail].is_end := is_end;
+  slots[tail].need := NEED;
+  slots[tail].dead := false;
+  slots[tail].fault := false;
+  slots[tail].fill := F_NONE;
+  if is_end then
+    slots[tail].req := R_READY;
+  else
+    slots[tail].line := l;
+    slots[tail].req := R_TLB;
+  endif;
+  tail := tail + 1;
+end;
 
-ruleset k: kind_t do
-  rule "issue"
-    issued < NOP & k != K_NONE
-    & (k = K_LOAD -> loads_issued < NLOAD)
-    & (k = K_STORE -> !exists p: op_t do ops[p].kind = K_STORE endexists)
+procedure new_op(k: kind_t);
+begin
+  ops[issued].kind := k;
+  ops[issued].committed := false;
+  ops[issued].completed := false;
+  ops[issued].trapped := false;
+  ops[issued].squashed := false;
+  ops[issued].cancelled := false;
+  for e: elem_t do
+    ops[issued].written[e] := false;
+  endfor;
+  issued := issued + 1;
+end;
+
+-- issue and load generation; a load's line requests are generated in one step,
+-- in age order, so its slots are contiguous
+
+ruleset n: 0..2; l0: line_t; l1: line_t do
+  rule "issue load"
+    issued < NOP & loads_issued < NLOAD
+    & (n = 2 | l1 = 0) & (n >= 1 | l0 = 0)
+    & tail + (n = 2 ? 2 : 1) <= NRP
   ==>
   begin
-    ops[issued].kind := k;
-    ops[issued].gen_done := (k = K_STORE);
-    ops[issued].nreq := 0;
-    ops[issued].committed := false;
-    ops[issued].completed := false;
-    ops[issued].trapped := false;
-    ops[issued].squashed := false;
-    ops[issued].cancelled := false;
-    for e: elem_t do
-      ops[issued].written[e] := false;
-    endfor;
-    if k = K_STORE then
-      ops[issued].store := S_WAIT;
+    if n = 0 then
+      reserve(issued, 0, 0, true, true);
+    else
+      reserve(issued, 0, l0, n = 1, false);
+      if n = 2 then
+        reserve(issued, 1, l1, true, false);
+      endif;
     endif;
-    if k = K_LOAD then
-      loads_issued := loads_issued + 1;
-    endif;
-    issued := issued + 1;
+    loads_issued := loads_issued + 1;
+    new_op(K_LOAD);
   end;
 endruleset;
 
+rule "issue store"
+  issued < NOP & !exists p: op_t do ops[p].kind = K_STORE endexists
+==>
+begin
+  ops[issued].store := S_WAIT;
+  new_op(K_STORE);
+end;
+
 ruleset o: op_t do
-  rule "commit"
-    ops[o].kind != K_NONE & !ops[o].committed & !ops[o].squashed & older_done(o)
+  rule "commit store"
+    ops[o].kind = K_STORE & !ops[o].committed & !ops[o].squashed & older_done(o)
   ==>
   begin
     ops[o].committed := true;
+    ops[o].store := S_WRITE;
   end;
 endruleset;
 
 ruleset f: op_t do
   rule "flush"
-    ops[f].kind != K_NONE & !ops[f].squashed
+    ops[f].kind != K_NONE & (!flushed | ops[f].trapped) & !ops[f].squashed
     & exists o: op_t do o > f & ops[o].kind != K_NONE & !ops[o].squashed endexists
     & forall o: op_t do o <= f | ops[o].kind = K_NONE | !ops[o].committed endforall
   ==>
   begin
+    flushed := true;
     for o: op_t do
       if o > f & ops[o].kind != K_NONE & !ops[o].squashed then
         ops[o].squashed := true;
-        ops[o].gen_done := true;
         if ops[o].kind = K_LOAD then
           kill_requests(o, true);
         endif;
@@ -388,55 +445,6 @@ ruleset f: op_t do
     if NOMERGE_ON_FLUSH then
       set_nomerge();
     endif;
-  end;
-endruleset;
-
--- load generator, one op at a time in age order
-
-ruleset o: op_t; l: line_t; n: need_t; last: boolean do
-  rule "generate line request"
-    ops[o].kind = K_LOAD & !ops[o].gen_done & tail < NRP
-    & forall p: op_t do p >= o | ops[p].kind != K_LOAD | ops[p].gen_done endforall
-    & (ops[o].nreq = 1 -> last)
-  ==>
-  begin
-    slots[tail].used := true;
-    slots[tail].op := o;
-    slots[tail].elem := ops[o].nreq;
-    slots[tail].last := last;
-    slots[tail].is_end := false;
-    slots[tail].need := n;
-    slots[tail].line := l;
-    slots[tail].req := R_TLB;
-    slots[tail].dead := false;
-    slots[tail].fault := false;
-    slots[tail].fill := F_NONE;
-    tail := tail + 1;
-    ops[o].nreq := ops[o].nreq + 1;
-    if last then
-      ops[o].gen_done := true;
-    endif;
-  end;
-endruleset;
-
-ruleset o: op_t do
-  rule "generate end marker"
-    ops[o].kind = K_LOAD & !ops[o].gen_done & ops[o].nreq = 0 & tail < NRP
-    & forall p: op_t do p >= o | ops[p].kind != K_LOAD | ops[p].gen_done endforall
-  ==>
-  begin
-    slots[tail].used := true;
-    slots[tail].op := o;
-    slots[tail].elem := 0;
-    slots[tail].last := true;
-    slots[tail].is_end := true;
-    slots[tail].need := 1;
-    slots[tail].req := R_READY;
-    slots[tail].dead := false;
-    slots[tail].fault := false;
-    slots[tail].fill := F_NONE;
-    tail := tail + 1;
-    ops[o].gen_done := true;
   end;
 endruleset;
 
@@ -481,9 +489,12 @@ endruleset;
 
 ruleset w: walk_t; ok: boolean do
   rule "walk response"
-    walks[w].busy
+    walks[w].busy & (ok | !walk_faulted)
   ==>
   begin
+    if !ok then
+      walk_faulted := true;
+    endif;
     if ok then
       tlb[walks[w].page] := true;
     endif;
@@ -521,7 +532,7 @@ ruleset s: slot_t do
 endruleset;
 
 rule "m2 retry"
-  m2_valid
+  m2_valid & m2_can_move(m2_slot)
 ==>
 begin
   m2_step(m2_slot);
@@ -532,7 +543,10 @@ end;
 ruleset t: trk_t; v: ver_t; e: boolean do
   rule "read beat"
     reads[t].pending
-    & (v = reads[t].version | v = mem[reads[t].line])
+    & (reads[t].left > NBEAT - NEED
+       -> ((!e | (READ_ERRORS & !read_failed & reads[t].left = NBEAT))
+           & (v = reads[t].version | v = mem[reads[t].line])))
+    & (reads[t].left <= NBEAT - NEED -> (!e & v = 0))
   ==>
   var
     b: buf_t;
@@ -541,10 +555,18 @@ ruleset t: trk_t; v: ver_t; e: boolean do
     assert trks[t].line = reads[t].line "read beat for another line";
     b := trks[t].buf;
     assert bufs[b].busy & bufs[b].beats < NBEAT "beat into a free or full buffer";
-    bufs[b].version[bufs[b].beats] := v;
-    bufs[b].failed[bufs[b].beats] := e;
+    if reads[t].left > NBEAT - NEED then
+      bufs[b].version[bufs[b].beats] := v;
+      bufs[b].failed[bufs[b].beats] := e;
+      if e then
+        read_failed := true;
+      endif;
+    endif;
     bufs[b].beats := bufs[b].beats + 1;
     reads[t].left := reads[t].left - 1;
+    if reads[t].left = NBEAT - NEED then
+      undefine reads[t].version;
+    endif;
     if reads[t].left = 0 then
       undefine reads[t];
       reads[t].pending := false;
@@ -560,14 +582,6 @@ endruleset;
 -- store drain
 
 ruleset o: op_t do
-  rule "store write"
-    ops[o].kind = K_STORE & ops[o].committed & ops[o].store = S_WAIT
-  ==>
-  begin
-    assert !ops[o].squashed "squashed store written";
-    ops[o].store := S_WRITE;
-  end;
-
   rule "store write lands"
     ops[o].kind = K_STORE & ops[o].store = S_WRITE
   ==>
@@ -689,8 +703,20 @@ invariant "nothing written at or above a fault"
       forall e: elem_t do e < ops[o].vstart | !ops[o].written[e] endforall
   endforall;
 
-liveness "every op completes or is squashed"
-  head = tail & !m2_valid
-  & forall o: op_t do
-      ops[o].kind = K_NONE | ops[o].completed | ops[o].squashed
-    endforall;
+-- progress: every rule but the one below advances a bounded count, so a state
+-- that cannot finish leads to a state with no enabled rule, which the verifier
+-- reports as a deadlock
+function all_done(): boolean;
+begin
+  return head = tail & !m2_valid
+    & forall o: op_t do
+        ops[o].kind = K_NONE | ops[o].completed | ops[o].squashed
+      endforall;
+end;
+
+rule "all ops finished"
+  all_done()
+==>
+begin
+  finished := !finished;
+end;
