@@ -1,0 +1,241 @@
+`include "dvl_defs.vh"
+
+module dvl_stb_checker #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
+    parameter NTRK = 64,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter WBQ_DEPTH = 8,
+    parameter NRP = 128,
+    parameter TLB_SETS = 16,
+    parameter TLB_WAYS = 4,
+    parameter TLB_SP = 8,
+    parameter NWALK = 2,
+    parameter NADDR = 4,
+    parameter NPARK = 8,
+    parameter PA_W = 48,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter SIG_W = 32
+) (
+    clk,
+    rst,
+    s_flush_valid,
+    sth_valid,
+    sth_age,
+    sth_committed,
+    sth_mode,
+    sth_nf,
+    sp_valid,
+    sp_ready,
+    sp_age,
+    sp_fill,
+    sp_cause,
+    sp_line,
+    sp_ni,
+    sp_last,
+    sp_elem,
+    sp_ofs,
+    sp_map,
+    sp_count,
+    sp_vaddr,
+    m_lrdd_valid,
+    m_lrdd_ready,
+    m_lrdd_preg,
+    m_lrdd_row,
+    m_lrdd_rvalid,
+    st_aw_valid,
+    st_aw_ready,
+    st_aw_addr,
+    st_aw_two,
+    st_aw_single,
+    st_aw_size,
+    st_w_valid,
+    st_w_ready,
+    st_w_data,
+    st_w_strb,
+    st_b_valid,
+    st_b_ready,
+    st_b_err,
+    st_cpl_valid,
+    st_cpl_ready,
+    st_cpl_age,
+    st_cpl_status,
+    st_cpl_cause,
+    st_cpl_vstart,
+    st_cpl_tval,
+    lb_age_reg,
+    rd_out_reg
+);
+
+  `include "dvl_params.vh"
+
+  localparam NWIN = 64 / ROW_BYTES + 1;
+  localparam RD_W = $clog2(NWIN + 1);
+
+  input clk;
+  input rst;
+  input s_flush_valid;
+  input sth_valid;
+  input [AGE_W-1:0] sth_age;
+  input sth_committed;
+  input [`DVL_MODE_W-1:0] sth_mode;
+  input [2:0] sth_nf;
+  input sp_valid;
+  input sp_ready;
+  input [AGE_W-1:0] sp_age;
+  input [`DVL_FILL_W-1:0] sp_fill;
+  input [`DVL_CAUSE_W-1:0] sp_cause;
+  input [LINE_W-1:0] sp_line;
+  input sp_ni;
+  input sp_last;
+  input [VL_W-1:0] sp_elem;
+  input [5:0] sp_ofs;
+  input [MAP_W-1:0] sp_map;
+  input [COUNT_W-1:0] sp_count;
+  input [63:0] sp_vaddr;
+  input m_lrdd_valid;
+  input m_lrdd_ready;
+  input [PREG_W-1:0] m_lrdd_preg;
+  input [ROW_W-1:0] m_lrdd_row;
+  input m_lrdd_rvalid;
+  input st_aw_valid;
+  input st_aw_ready;
+  input [PA_W-1:0] st_aw_addr;
+  input st_aw_two;
+  input st_aw_single;
+  input [2:0] st_aw_size;
+  input st_w_valid;
+  input st_w_ready;
+  input [AXI_DATA_W-1:0] st_w_data;
+  input [AXI_DATA_W/8-1:0] st_w_strb;
+  input st_b_valid;
+  input st_b_ready;
+  input st_b_err;
+  input st_cpl_valid;
+  input st_cpl_ready;
+  input [AGE_W-1:0] st_cpl_age;
+  input [1:0] st_cpl_status;
+  input [`DVL_CAUSE_W-1:0] st_cpl_cause;
+  input [VL_W-1:0] st_cpl_vstart;
+  input [63:0] st_cpl_tval;
+  input [AGE_W-1:0] lb_age_reg;
+  input [RD_W-1:0] rd_out_reg;
+
+  // handshake stability
+  sp_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      sp_valid && !sp_ready && !s_flush_valid |=> sp_valid && $stable(
+      {sp_age, sp_fill, sp_cause,
+      sp_line, sp_ni, sp_last, sp_elem, sp_ofs, sp_map, sp_count, sp_vaddr}
+  ));
+
+  lrdd_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      m_lrdd_valid && !m_lrdd_ready |=> m_lrdd_valid && $stable(
+      {m_lrdd_preg, m_lrdd_row}
+  ));
+
+  aw_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      st_aw_valid && !st_aw_ready |=> st_aw_valid
+      && $stable(
+      {st_aw_addr, st_aw_two, st_aw_single, st_aw_size}
+  ));
+
+  w_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      st_w_valid && !st_w_ready |=> st_w_valid && $stable(
+      {st_w_data, st_w_strb}
+  ));
+
+  b_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      st_b_valid && !st_b_ready |=> st_b_valid && $stable(
+      st_b_err
+  ));
+
+  cpl_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      st_cpl_valid && !st_cpl_ready |=> st_cpl_valid && $stable(
+      {st_cpl_age, st_cpl_status, st_cpl_cause, st_cpl_vstart, st_cpl_tval}
+  ));
+
+  // commit gate and head order
+  aw_committed :
+  assert property (@(posedge clk) disable iff (rst)
+      st_aw_valid |-> sth_valid && sth_committed && lb_age_reg == sth_age);
+
+  cpl_head :
+  assert property (@(posedge clk) disable iff (rst)
+      st_cpl_valid |-> sth_valid && sth_age == st_cpl_age);
+
+  // pass-2 lines the unit handles today
+  sp_no_dead :
+  assert property (@(posedge clk) disable iff (rst) sp_valid |-> sp_fill != `DVL_FILL_DEAD);
+
+  sp_live_contiguous :
+  assert property (@(posedge clk) disable iff (rst)
+      sp_valid && sp_fill == `DVL_FILL_LIVE && sth_valid && sp_age == sth_age
+      |-> sp_map != {MAP_W{1'b0}} && sth_nf == 3'd0 && (sth_mode ==
+  `DVL_MODE_UNIT
+  || sth_mode == `DVL_MODE_WHOLE || sth_mode == `DVL_MODE_MASK));
+
+  // one write transaction, and its beats match its burst
+  integer txn_open;
+  integer beats_expected;
+  integer beats_seen;
+  integer reads_open;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      txn_open <= 0;
+      beats_expected <= 0;
+      beats_seen <= 0;
+      reads_open <= 0;
+    end else begin
+      if (st_aw_valid) aw_single_txn : assert (txn_open == 0);
+      if (st_b_valid) b_after_aw : assert (txn_open == 1);
+      if (st_w_valid) w_in_burst : assert (txn_open == 1 && beats_seen < beats_expected);
+      if (st_b_valid && st_b_ready) b_after_beats : assert (beats_seen == beats_expected);
+
+      if (st_aw_valid && st_aw_ready) begin
+        txn_open <= txn_open + 1;
+        beats_seen <= 0;
+        beats_expected <= st_aw_single ? 1 : st_aw_two ? 2 * BEATS : BEATS;
+      end else if (st_b_valid && st_b_ready) begin
+        txn_open <= txn_open - 1;
+      end
+      if (st_w_valid && st_w_ready) beats_seen <= beats_seen + 1;
+
+      // port d reads in flight never exceed the row buffer
+      if (m_lrdd_rvalid) rsp_after_req : assert (reads_open > 0);
+      lrdd_bound : assert (reads_open <= NWIN && int'(rd_out_reg) <= NWIN);
+      reads_open <= reads_open + ((m_lrdd_valid && m_lrdd_ready) ? 1 : 0) - (m_lrdd_rvalid ? 1 : 0);
+    end
+  end
+
+endmodule
+
+bind dvl_stb dvl_stb_checker #(
+    .VLEN(VLEN),
+    .NLANES(NLANES),
+    .AXI_DATA_W(AXI_DATA_W),
+    .NTRK(NTRK),
+    .LQ_DEPTH(LQ_DEPTH),
+    .SQ_DEPTH(SQ_DEPTH),
+    .WBQ_DEPTH(WBQ_DEPTH),
+    .NRP(NRP),
+    .TLB_SETS(TLB_SETS),
+    .TLB_WAYS(TLB_WAYS),
+    .TLB_SP(TLB_SP),
+    .NWALK(NWALK),
+    .NADDR(NADDR),
+    .NPARK(NPARK),
+    .PA_W(PA_W),
+    .AGE_W(AGE_W),
+    .PREG_W(PREG_W),
+    .SIG_W(SIG_W)
+) u_stb_checker (.*);

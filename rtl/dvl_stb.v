@@ -1,0 +1,568 @@
+`include "dvl_defs.vh"
+
+module dvl_stb #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
+    parameter NTRK = 64,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter WBQ_DEPTH = 8,
+    parameter NRP = 128,
+    parameter TLB_SETS = 16,
+    parameter TLB_WAYS = 4,
+    parameter TLB_SP = 8,
+    parameter NWALK = 2,
+    parameter NADDR = 4,
+    parameter NPARK = 8,
+    parameter PA_W = 48,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter SIG_W = 32
+) (
+    clk,
+    rst,
+
+    s_flush_valid,
+    s_flush_age,
+
+    sth_valid,
+    sth_age,
+    sth_sq,
+    sth_committed,
+    sth_mode,
+    sth_nf,
+    sth_eew,
+    sth_emul,
+    sth_vs3,
+
+    sp_valid,
+    sp_ready,
+    sp_age,
+    sp_fill,
+    sp_cause,
+    sp_line,
+    sp_ni,
+    sp_last,
+    sp_elem,
+    sp_ofs,
+    sp_map,
+    sp_count,
+    sp_vaddr,
+
+    m_lrdd_valid,
+    m_lrdd_ready,
+    m_lrdd_preg,
+    m_lrdd_row,
+    m_lrdd_rvalid,
+    m_lrdd_rdata,
+
+    st_aw_valid,
+    st_aw_ready,
+    st_aw_addr,
+    st_aw_two,
+    st_aw_single,
+    st_aw_size,
+    st_w_valid,
+    st_w_ready,
+    st_w_data,
+    st_w_strb,
+    st_b_valid,
+    st_b_ready,
+    st_b_err,
+
+    st_cpl_valid,
+    st_cpl_ready,
+    st_cpl_age,
+    st_cpl_status,
+    st_cpl_cause,
+    st_cpl_vstart,
+    st_cpl_tval,
+
+    idle
+);
+
+  `include "dvl_params.vh"
+  `include "dvl_func.vh"
+
+  input clk;
+  input rst;
+
+  input s_flush_valid;
+  input [AGE_W-1:0] s_flush_age;
+
+  // oldest store
+  input sth_valid;
+  input [AGE_W-1:0] sth_age;
+  input [SQ_W-1:0] sth_sq;
+  input sth_committed;
+  input [`DVL_MODE_W-1:0] sth_mode;
+  input [2:0] sth_nf;
+  input [1:0] sth_eew;
+  input [1:0] sth_emul;
+  input [PREG_W-1:0] sth_vs3;
+
+  // pass-2 lines
+  input sp_valid;
+  output sp_ready;
+  input [AGE_W-1:0] sp_age;
+  input [`DVL_FILL_W-1:0] sp_fill;
+  input [`DVL_CAUSE_W-1:0] sp_cause;
+  input [LINE_W-1:0] sp_line;
+  input sp_ni;
+  input sp_last;
+  input [VL_W-1:0] sp_elem;
+  input [5:0] sp_ofs;
+  input [MAP_W-1:0] sp_map;
+  input [COUNT_W-1:0] sp_count;
+  input [63:0] sp_vaddr;
+
+  // lane port d
+  output m_lrdd_valid;
+  input m_lrdd_ready;
+  output [PREG_W-1:0] m_lrdd_preg;
+  output [ROW_W-1:0] m_lrdd_row;
+  input m_lrdd_rvalid;
+  input [64*NLANES - 1:0] m_lrdd_rdata;
+
+  // write transactions to axi
+  output st_aw_valid;
+  input st_aw_ready;
+  output [PA_W-1:0] st_aw_addr;
+  output st_aw_two;
+  output st_aw_single;
+  output [2:0] st_aw_size;
+  output st_w_valid;
+  input st_w_ready;
+  output [AXI_DATA_W-1:0] st_w_data;
+  output [AXI_DATA_W / 8-1:0] st_w_strb;
+  input st_b_valid;
+  output st_b_ready;
+  input st_b_err;
+
+  // completion
+  output st_cpl_valid;
+  input st_cpl_ready;
+  output [AGE_W-1:0] st_cpl_age;
+  output [1:0] st_cpl_status;
+  output [`DVL_CAUSE_W-1:0] st_cpl_cause;
+  output [VL_W-1:0] st_cpl_vstart;
+  output [63:0] st_cpl_tval;
+
+  output idle;
+
+  // window of register rows behind one line
+  localparam RB_LOG = $clog2(ROW_BYTES);
+  localparam ROWS_LOG = $clog2(ROWS);
+  localparam NWIN = 64 / ROW_BYTES + 1;
+  localparam WIN_W = $clog2(NWIN);
+  localparam RD_W = $clog2(NWIN + 1);
+  localparam WIN_BYTES = NWIN * ROW_BYTES;
+  localparam ROW_BITS = 8 * ROW_BYTES;
+  localparam GB_W = $clog2(VLEN);
+  localparam GROW_W = GB_W - RB_LOG;
+  localparam GREG_W = 3;
+  localparam BEAT_LOG = $clog2(BEAT_BYTES);
+  localparam [2:0] SIZE_PORT = AXI_SIZE[2:0];
+  localparam [RD_W-1:0] RD_ONE = {{RD_W - 1{1'b0}}, 1'b1};
+  localparam [BEAT_W-1:0] LAST_BEAT = (BEATS > 1) ? {BEAT_W{1'b1}} : {BEAT_W{1'b0}};
+
+  // intake
+  wire squash_in = s_flush_valid && age_younger(sp_age, s_flush_age);
+  reg stop_valid_reg;
+  reg [AGE_W-1:0] stop_age_reg;
+  wire stop_in = stop_valid_reg && stop_age_reg == sp_age;
+  wire drop_in = !sth_valid || sp_age != sth_age || stop_in || squash_in
+      || sp_fill == `DVL_FILL_DEAD;
+
+  reg gat_valid_reg;
+  reg gat_move;
+  reg [RD_W-1:0] rd_out_reg;
+  wire gat_free = (!gat_valid_reg || gat_move) && rd_out_reg == {RD_W{1'b0}};
+  wire sp_take = sp_valid && sp_ready && !drop_in;
+
+  assign sp_ready = drop_in || gat_free;
+
+  // first window byte and its row
+  wire [VL_W+2:0] elem_bytes = {3'b000, sp_elem} << sth_eew;
+  wire [GB_W-1:0] win_base = elem_bytes[GB_W-1:0] - {{GB_W - 6{1'b0}}, sp_ofs};
+  wire [RB_LOG-1:0] win_shift = win_base[RB_LOG-1:0];
+  wire [GROW_W-1:0] win_row = win_base[GB_W-1:RB_LOG];
+  wire [WIN_BYTES-1:0] win_map = {{ROW_BYTES{1'b0}}, sp_map} << win_shift;
+  reg [NWIN-1:0] win_need;
+  integer i;
+
+  always @* begin
+    for (i = 0; i < NWIN; i = i + 1) begin
+      win_need[i] = sp_fill == `DVL_FILL_LIVE && |win_map[i*ROW_BYTES+:ROW_BYTES];
+    end
+  end
+
+  // gather slot
+  reg [AGE_W-1:0] gat_age_reg;
+  reg [`DVL_FILL_W-1:0] gat_fill_reg;
+  reg [`DVL_CAUSE_W-1:0] gat_cause_reg;
+  reg [LINE_W-1:0] gat_line_reg;
+  reg gat_ni_reg;
+  reg gat_last_reg;
+  reg [VL_W-1:0] gat_elem_reg;
+  reg [5:0] gat_ofs_reg;
+  reg [MAP_W-1:0] gat_map_reg;
+  reg [63:0] gat_vaddr_reg;
+  reg [1:0] gat_eew_reg;
+  reg [PREG_W-1:0] gat_vs3_reg;
+  reg [GROW_W-1:0] gat_row_reg;
+  reg [RB_LOG-1:0] gat_shift_reg;
+  reg [NWIN-1:0] gat_need_reg;
+  reg [NWIN-1:0] gat_sent_reg;
+  reg [NWIN-1:0] gat_got_reg;
+  reg [WIN_BYTES*8-1:0] gat_rows_reg;
+
+  // next row to request
+  wire [NWIN-1:0] unsent = gat_need_reg & ~gat_sent_reg;
+  wire [NWIN-1:0] unsent_first = unsent & (~unsent + {{NWIN - 1{1'b0}}, 1'b1});
+  reg [WIN_W-1:0] unsent_index;
+
+  always @* begin
+    unsent_index = {WIN_W{1'b0}};
+    for (i = NWIN - 1; i >= 0; i = i - 1) begin
+      if (unsent[i]) unsent_index = i[WIN_W-1:0];
+    end
+  end
+
+  wire [GROW_W-1:0] req_grow = gat_row_reg + {{GROW_W - WIN_W{1'b0}}, unsent_index};
+  wire [GREG_W-1:0] req_greg = req_grow[GROW_W-1:GROW_W-GREG_W];
+  wire [PREG_W-1:0] req_preg = gat_vs3_reg + {{PREG_W - GREG_W{1'b0}}, req_greg};
+  wire [ ROW_W-1:0] req_row;
+
+  generate
+    if (ROWS > 1) begin : g_rows
+      assign req_row = req_grow[ROWS_LOG-1:0];
+    end else begin : g_one_row
+      assign req_row = 1'b0;
+    end
+  endgenerate
+
+  // row read request, held in a register until the lanes take it
+  reg rq_valid_reg;
+  reg [PREG_W-1:0] rq_preg_reg;
+  reg [ROW_W-1:0] rq_row_reg;
+  wire rq_open = !rq_valid_reg || m_lrdd_ready;
+  wire rq_load = gat_valid_reg && |unsent && rq_open;
+
+  assign m_lrdd_valid = rq_valid_reg;
+  assign m_lrdd_preg  = rq_preg_reg;
+  assign m_lrdd_row   = rq_row_reg;
+
+  // responses fill the oldest requested row; a purged slot drops them
+  wire [NWIN-1:0] waiting = gat_sent_reg & ~gat_got_reg;
+  wire [NWIN-1:0] waiting_first = waiting & (~waiting + {{NWIN - 1{1'b0}}, 1'b1});
+  wire rsp_keep = m_lrdd_rvalid && gat_valid_reg;
+
+  wire gat_done = gat_valid_reg && gat_got_reg == gat_need_reg;
+
+  // line assembly, window bytes rotated into line position
+  reg [511:0] line_data;
+
+  always @* begin
+    for (i = 0; i < 64; i = i + 1) begin
+      line_data[i*8+:8] = gat_rows_reg[({{WIN_W+7-RB_LOG{1'b0}}, gat_shift_reg}+i[WIN_W+6:0])*8+:8];
+    end
+  end
+
+  // line buffer
+  reg lb_valid_reg;
+  reg [AGE_W-1:0] lb_age_reg;
+  reg [`DVL_FILL_W-1:0] lb_fill_reg;
+  reg [`DVL_CAUSE_W-1:0] lb_cause_reg;
+  reg [LINE_W-1:0] lb_line_reg;
+  reg lb_ni_reg;
+  reg lb_last_reg;
+  reg [VL_W-1:0] lb_elem_reg;
+  reg [MAP_W-1:0] lb_map_reg;
+  reg [63:0] lb_vaddr_reg;
+  reg [1:0] lb_eew_reg;
+  reg [511:0] lb_data_reg;
+  reg lb_aw_done_reg;
+  reg [BEAT_W-1:0] lb_beat_reg;
+
+  // element cursor for non-idempotent lines
+  reg [5:0] lb_cur_reg;
+  reg [VL_W-1:0] lb_cur_elem_reg;
+  reg [63:0] lb_cur_vaddr_reg;
+
+  always @* begin
+    gat_move = gat_done && !lb_valid_reg;
+  end
+
+  // element bytes at the cursor
+  reg [7:0] eew_ones;
+
+  always @* begin
+    case (lb_eew_reg)
+      2'd0: eew_ones = 8'h01;
+      2'd1: eew_ones = 8'h03;
+      2'd2: eew_ones = 8'h0f;
+      default: eew_ones = 8'hff;
+    endcase
+  end
+
+  wire [6:0] cur_end = {1'b0, lb_cur_reg} + ({6'd0, 1'b1} << lb_eew_reg);
+  wire [63:0] cur_mask = {56'd0, eew_ones} << lb_cur_reg;
+  wire [63:0] after_mask = {64{1'b1}} << cur_end;
+  wire cur_active = lb_map_reg[lb_cur_reg];
+  wire cur_final = (lb_map_reg & after_mask) == 64'd0;
+  wire [BEAT_W-1:0] cur_beat;
+
+  generate
+    if (BEATS > 1) begin : g_beats
+      assign cur_beat = lb_cur_reg[5:BEAT_LOG];
+    end else begin : g_one_beat
+      assign cur_beat = 1'b0;
+    end
+  endgenerate
+
+  // transaction awaiting its response
+  reg txn_valid_reg;
+  reg [AGE_W-1:0] txn_age_reg;
+  reg [VL_W-1:0] txn_elem_reg;
+  reg [63:0] txn_vaddr_reg;
+  reg txn_last_reg;
+
+  // completion
+  reg cpl_valid_reg;
+  reg [AGE_W-1:0] cpl_age_reg;
+  reg [1:0] cpl_status_reg;
+  reg [`DVL_CAUSE_W-1:0] cpl_cause_reg;
+  reg [VL_W-1:0] cpl_vstart_reg;
+  reg [63:0] cpl_tval_reg;
+
+  // commit gate, the line's op must be the committed head
+  wire head_ok = sth_valid && sth_committed && sth_age == lb_age_reg && !cpl_valid_reg;
+
+  wire lb_live = lb_valid_reg && lb_fill_reg == `DVL_FILL_LIVE;
+  wire lb_skip = lb_live && lb_ni_reg && !lb_aw_done_reg && !cur_active;
+
+  assign st_aw_valid = lb_live && !lb_aw_done_reg && !txn_valid_reg && head_ok
+      && (!lb_ni_reg || cur_active);
+  assign st_aw_addr = {lb_line_reg, lb_ni_reg ? lb_cur_reg : 6'd0};
+  assign st_aw_two = 1'b0;
+  assign st_aw_single = lb_ni_reg;
+  assign st_aw_size = lb_ni_reg ? {1'b0, lb_eew_reg} : SIZE_PORT;
+
+  wire aw_take = st_aw_valid && st_aw_ready;
+
+  wire [MAP_W-1:0] w_map = lb_ni_reg ? lb_map_reg & cur_mask : lb_map_reg;
+  wire w_end = lb_ni_reg || lb_beat_reg == LAST_BEAT;
+
+  assign st_w_valid = lb_live && lb_aw_done_reg;
+  assign st_w_data  = lb_data_reg[lb_beat_reg*AXI_DATA_W+:AXI_DATA_W];
+  assign st_w_strb  = w_map[lb_beat_reg*BEAT_BYTES+:BEAT_BYTES];
+
+  wire w_take = st_w_valid && st_w_ready;
+  wire lb_step = (w_take && w_end && lb_ni_reg) || lb_skip;
+  wire lb_done_live = (w_take && w_end && !lb_ni_reg) || (lb_step && cur_final);
+
+  // end and fault lines close once every earlier write has its response
+  wire lb_close = lb_valid_reg && !lb_live && !txn_valid_reg && head_ok;
+
+  assign st_b_ready = txn_valid_reg && !cpl_valid_reg;
+  wire b_take = st_b_valid && st_b_ready;
+
+  reg cpl_set;
+  reg [1:0] cpl_status_next;
+  reg [`DVL_CAUSE_W-1:0] cpl_cause_next;
+  reg [VL_W-1:0] cpl_vstart_next;
+  reg [63:0] cpl_tval_next;
+  reg [AGE_W-1:0] cpl_age_next;
+
+  always @* begin
+    cpl_set = 1'b0;
+    cpl_status_next = `DVL_CPL_OK;
+    cpl_cause_next = {`DVL_CAUSE_W{1'b0}};
+    cpl_vstart_next = {VL_W{1'b0}};
+    cpl_tval_next = 64'd0;
+    cpl_age_next = txn_age_reg;
+    if (b_take) begin
+      if (st_b_err) begin
+        cpl_set = 1'b1;
+        cpl_status_next = `DVL_CPL_TRAP;
+        cpl_cause_next = `DVL_CAUSE_ST_ACCESS;
+        cpl_vstart_next = txn_elem_reg;
+        cpl_tval_next = txn_vaddr_reg;
+      end else begin
+        cpl_set = txn_last_reg;
+      end
+    end else if (lb_close) begin
+      cpl_age_next = lb_age_reg;
+      if (lb_fill_reg == `DVL_FILL_FAULT) begin
+        cpl_set = 1'b1;
+        cpl_status_next = `DVL_CPL_TRAP;
+        cpl_cause_next = lb_cause_reg;
+        cpl_vstart_next = lb_elem_reg;
+        cpl_tval_next = lb_vaddr_reg;
+      end else begin
+        cpl_set = lb_last_reg;
+      end
+    end
+  end
+
+  wire cpl_take = cpl_valid_reg && st_cpl_ready;
+
+  assign st_cpl_valid  = cpl_valid_reg;
+  assign st_cpl_age    = cpl_age_reg;
+  assign st_cpl_status = cpl_status_reg;
+  assign st_cpl_cause  = cpl_cause_reg;
+  assign st_cpl_vstart = cpl_vstart_reg;
+  assign st_cpl_tval   = cpl_tval_reg;
+
+  // squash by flush, an uncommitted op never has a transaction
+  wire gat_squash = s_flush_valid && gat_valid_reg && age_younger(gat_age_reg, s_flush_age);
+  wire lb_squash = s_flush_valid && lb_valid_reg && age_younger(lb_age_reg, s_flush_age);
+
+  // control state
+  always @(posedge clk) begin
+    if (rst) begin
+      gat_valid_reg <= 1'b0;
+      gat_sent_reg <= {NWIN{1'b0}};
+      gat_got_reg <= {NWIN{1'b0}};
+      rq_valid_reg <= 1'b0;
+      rd_out_reg <= {RD_W{1'b0}};
+      lb_valid_reg <= 1'b0;
+      lb_aw_done_reg <= 1'b0;
+      lb_beat_reg <= {BEAT_W{1'b0}};
+      txn_valid_reg <= 1'b0;
+      cpl_valid_reg <= 1'b0;
+      stop_valid_reg <= 1'b0;
+    end else begin
+      // row reads in flight, the held request included
+      case ({
+        rq_load, m_lrdd_rvalid
+      })
+        2'b10:   rd_out_reg <= rd_out_reg + RD_ONE;
+        2'b01:   rd_out_reg <= rd_out_reg - RD_ONE;
+        default: rd_out_reg <= rd_out_reg;
+      endcase
+
+      if (rq_open) rq_valid_reg <= rq_load;
+
+      // gather slot, a line taken as its op completes is dropped
+      if (sp_take && !cpl_set) begin
+        gat_valid_reg <= 1'b1;
+        gat_sent_reg  <= {NWIN{1'b0}};
+        gat_got_reg   <= {NWIN{1'b0}};
+      end else begin
+        if (gat_move || gat_squash || cpl_set) gat_valid_reg <= 1'b0;
+        if (rq_load) gat_sent_reg <= gat_sent_reg | unsent_first;
+        if (rsp_keep) gat_got_reg <= gat_got_reg | waiting_first;
+      end
+
+      // line buffer
+      if (gat_move && !gat_squash && !cpl_set) begin
+        lb_valid_reg <= 1'b1;
+        lb_aw_done_reg <= 1'b0;
+        lb_beat_reg <= {BEAT_W{1'b0}};
+      end else if (lb_squash || cpl_set || lb_done_live || lb_close) begin
+        lb_valid_reg <= 1'b0;
+        lb_aw_done_reg <= 1'b0;
+        lb_beat_reg <= {BEAT_W{1'b0}};
+      end else begin
+        if (aw_take) begin
+          lb_aw_done_reg <= 1'b1;
+          lb_beat_reg <= lb_ni_reg ? cur_beat : {BEAT_W{1'b0}};
+        end
+        if (w_take) begin
+          if (w_end) lb_aw_done_reg <= 1'b0;
+          else lb_beat_reg <= lb_beat_reg + 1'b1;
+        end
+      end
+
+      // one write transaction outstanding
+      if (aw_take) txn_valid_reg <= 1'b1;
+      else if (b_take) txn_valid_reg <= 1'b0;
+
+      // completion and the stop that discards the rest of the op
+      if (cpl_set) cpl_valid_reg <= 1'b1;
+      else if (cpl_take) cpl_valid_reg <= 1'b0;
+
+      if (cpl_set) stop_valid_reg <= 1'b1;
+      else if (!cpl_valid_reg && (!sth_valid || sth_age != stop_age_reg)) stop_valid_reg <= 1'b0;
+    end
+  end
+
+  // payload registers
+  always @(posedge clk) begin
+    if (sp_take) begin
+      gat_age_reg <= sp_age;
+      gat_fill_reg <= sp_fill;
+      gat_cause_reg <= sp_cause;
+      gat_line_reg <= sp_line;
+      gat_ni_reg <= sp_ni;
+      gat_last_reg <= sp_last;
+      gat_elem_reg <= sp_elem;
+      gat_ofs_reg <= sp_ofs;
+      gat_map_reg <= sp_map;
+      gat_vaddr_reg <= sp_vaddr;
+      gat_eew_reg <= sth_eew;
+      gat_vs3_reg <= sth_vs3;
+      gat_row_reg <= win_row;
+      gat_shift_reg <= win_shift;
+      gat_need_reg <= win_need;
+    end
+
+    if (rq_load) begin
+      rq_preg_reg <= req_preg;
+      rq_row_reg  <= req_row;
+    end
+
+    for (i = 0; i < NWIN; i = i + 1) begin
+      if (rsp_keep && waiting_first[i]) gat_rows_reg[i*ROW_BITS+:ROW_BITS] <= m_lrdd_rdata;
+    end
+
+    if (gat_move) begin
+      lb_age_reg <= gat_age_reg;
+      lb_fill_reg <= gat_fill_reg;
+      lb_cause_reg <= gat_cause_reg;
+      lb_line_reg <= gat_line_reg;
+      lb_ni_reg <= gat_ni_reg;
+      lb_last_reg <= gat_last_reg;
+      lb_elem_reg <= gat_elem_reg;
+      lb_map_reg <= gat_map_reg;
+      lb_vaddr_reg <= gat_vaddr_reg;
+      lb_eew_reg <= gat_eew_reg;
+      lb_data_reg <= line_data;
+      lb_cur_reg <= gat_ofs_reg;
+      lb_cur_elem_reg <= gat_elem_reg;
+      lb_cur_vaddr_reg <= gat_vaddr_reg;
+    end else if (lb_step) begin
+      lb_cur_reg <= cur_end[5:0];
+      lb_cur_elem_reg <= lb_cur_elem_reg + {{VL_W - 1{1'b0}}, 1'b1};
+      lb_cur_vaddr_reg <= lb_cur_vaddr_reg + ({63'd0, 1'b1} << lb_eew_reg);
+    end
+
+    if (aw_take) begin
+      txn_age_reg   <= lb_age_reg;
+      txn_elem_reg  <= lb_ni_reg ? lb_cur_elem_reg : lb_elem_reg;
+      txn_vaddr_reg <= lb_ni_reg ? lb_cur_vaddr_reg : lb_vaddr_reg;
+      txn_last_reg  <= lb_last_reg && (!lb_ni_reg || cur_final);
+    end
+
+    if (cpl_set) begin
+      cpl_age_reg <= cpl_age_next;
+      cpl_status_reg <= cpl_status_next;
+      cpl_cause_reg <= cpl_cause_next;
+      cpl_vstart_reg <= cpl_vstart_next;
+      cpl_tval_reg <= cpl_tval_next;
+      stop_age_reg <= cpl_age_next;
+    end
+  end
+
+  assign idle = !gat_valid_reg && !lb_valid_reg && !txn_valid_reg && !cpl_valid_reg
+      && rd_out_reg == {RD_W{1'b0}};
+
+  // element count, mode and segment fields serve the strided, indexed and segment payloads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = &{1'b0, sth_sq, sth_mode, sth_nf, sth_emul, sp_count, elem_bytes};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
