@@ -1,0 +1,213 @@
+`include "dvl_defs.vh"
+
+module dvl_agen_checker #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter NRP = 128,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter MROWS = 4
+) (
+    input clk,
+    input rst,
+    input s_flush_valid,
+    input [AGE_W-1:0] s_flush_age,
+    input ld_start,
+    input agen_ld_ready,
+    input [AGE_W-1:0] ld_op_age,
+    input st_op_ready,
+    input slot_alloc_valid,
+    input slot_alloc_ready,
+    input [$clog2(NRP)-1:0] slot_tail,
+    input slot_pl_last,
+    input [`DVL_REQ_W-1:0] slot_pl_kind,
+    input ldreq_valid,
+    input ldreq_ready,
+    input [AGE_W-1:0] ldreq_age,
+    input [`DVL_REQ_W-1:0] ldreq_kind,
+    input [63:0] ldreq_vaddr,
+    input [$clog2(NRP)-1:0] ldreq_slot,
+    input streq_valid,
+    input streq_ready,
+    input [AGE_W-1:0] streq_age,
+    input [`DVL_REQ_W-1:0] streq_kind,
+    input streq_last,
+    input [63:0] streq_vaddr,
+    input [63:0] streq_vend,
+    input [63:0] streq_map,
+    input m_lrda_valid,
+    input m_lrda_ready,
+    input [PREG_W-1:0] m_lrda_preg,
+    input [((VLEN / (64 * NLANES) > 1) ? $clog2(VLEN / (64 * NLANES)) : 1)-1:0] m_lrda_row,
+    input m_lrda_rvalid,
+    input idle,
+    input [$clog2(2 * MROWS):0] order_count_reg,
+    input [2:0] ld_held,
+    input [2:0] st_held
+);
+
+  `include "dvl_func.vh"
+
+  localparam OPEN_DEPTH = 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // load requests hold until taken, and line kinds only with a free slot
+  a_ldreq_stable :
+  assert property (ldreq_valid && !ldreq_ready |=> ldreq_valid && $stable(
+      ldreq_age
+  ) && $stable(
+      ldreq_kind
+  ) && $stable(
+      ldreq_vaddr
+  ) && $stable(
+      ldreq_slot
+  ));
+  a_ldreq_slot_ready :
+  assert property (ldreq_valid && ldreq_kind != `DVL_REQ_PREFETCH |-> slot_alloc_ready);
+  a_slot_with_request :
+  assert property (slot_alloc_valid |-> ldreq_valid && ldreq_ready && slot_alloc_ready
+                                        && ldreq_kind != `DVL_REQ_PREFETCH && ldreq_slot == slot_tail
+                                        && slot_pl_kind == ldreq_kind);
+  a_request_with_slot :
+  assert property (ldreq_valid && ldreq_ready && ldreq_kind !=
+  `DVL_REQ_PREFETCH
+  |-> slot_alloc_valid);
+  a_prefetch_page :
+  assert property (ldreq_valid && ldreq_kind == `DVL_REQ_PREFETCH |-> ldreq_vaddr[11:0] == 12'd0);
+
+  // store requests hold until taken, and a squashed one is gone after the flush cycle
+  a_streq_stable :
+  assert property (streq_valid && !streq_ready && !s_flush_valid |=> streq_valid && $stable(
+      streq_age
+  ) && $stable(
+      streq_kind
+  ) && $stable(
+      streq_last
+  ) && $stable(
+      streq_vaddr
+  ) && $stable(
+      streq_vend
+  ) && $stable(
+      streq_map
+  ));
+  a_streq_squashed :
+  assert property (s_flush_valid |=> !streq_valid || !age_younger(streq_age, $past(s_flush_age)));
+  a_streq_kind :
+  assert property (streq_valid |-> streq_kind != `DVL_REQ_PREFETCH);
+  a_streq_last :
+  assert property (streq_valid && streq_kind != `DVL_REQ_LINE |-> streq_last);
+
+  // lane port a
+  a_port_stable :
+  assert property (m_lrda_valid && !m_lrda_ready |=> m_lrda_valid && $stable(
+      m_lrda_preg
+  ) && $stable(
+      m_lrda_row
+  ));
+  a_port_bound :
+  assert property (order_count_reg <= 2 * MROWS);
+  a_port_response :
+  assert property (m_lrda_rvalid |-> order_count_reg != 0);
+  a_held_load :
+  assert property (ld_held <= MROWS);
+  a_held_store :
+  assert property (st_held <= MROWS);
+  a_buffer_load :
+  assert property (dvl_agen.u_ld.mheld <= MROWS);
+  a_buffer_store :
+  assert property (dvl_agen.u_st.mheld <= MROWS);
+
+  // ready is low in reset
+  a_reset_ready :
+  assert property (@(posedge clk) rst |-> !agen_ld_ready && !st_op_ready);
+
+  // exactly one last slot per started load op, in start order
+  reg [AGE_W-1:0] open_age[0:OPEN_DEPTH-1];
+  reg [2:0] open_head;
+  reg [2:0] open_tail;
+  reg [3:0] open_count;
+  wire slot_take = slot_alloc_valid;
+  wire slot_close = slot_take && slot_pl_last;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_head  <= 3'd0;
+      open_tail  <= 3'd0;
+      open_count <= 4'd0;
+    end else begin
+      if (ld_start) begin
+        open_age[open_tail] <= ld_op_age;
+        open_tail <= open_tail + 3'd1;
+      end
+      if (slot_close) open_head <= open_head + 3'd1;
+      open_count <= open_count + {3'd0, ld_start} - {3'd0, slot_close};
+    end
+  end
+
+  a_slot_open_op :
+  assert property (slot_take |-> open_count != 0 && ldreq_age == open_age[open_head]);
+  a_open_bound :
+  assert property (open_count <= OPEN_DEPTH);
+  a_start_ready :
+  assert property (ld_start |-> agen_ld_ready);
+  a_idle_closed :
+  assert property (idle |-> open_count == 0 && !ldreq_valid && !streq_valid && !m_lrda_valid);
+
+  // prefetch requests never reserve a slot
+  c_prefetch :
+  cover property (ldreq_valid && ldreq_ready && ldreq_kind == `DVL_REQ_PREFETCH);
+  c_misalign :
+  cover property (slot_take && slot_pl_kind == `DVL_REQ_MISALIGN);
+  c_end :
+  cover property (slot_take && slot_pl_kind == `DVL_REQ_END);
+
+endmodule
+
+bind dvl_agen dvl_agen_checker #(
+    .VLEN(VLEN),
+    .NLANES(NLANES),
+    .NRP(NRP),
+    .AGE_W(AGE_W),
+    .PREG_W(PREG_W),
+    .MROWS(MROWS)
+) u_agen_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_flush_valid(s_flush_valid),
+    .s_flush_age(s_flush_age),
+    .ld_start(ld_start),
+    .agen_ld_ready(agen_ld_ready),
+    .ld_op_age(ld_op_age),
+    .st_op_ready(st_op_ready),
+    .slot_alloc_valid(slot_alloc_valid),
+    .slot_alloc_ready(slot_alloc_ready),
+    .slot_tail(slot_tail),
+    .slot_pl_last(slot_pl_last),
+    .slot_pl_kind(slot_pl_kind),
+    .ldreq_valid(ldreq_valid),
+    .ldreq_ready(ldreq_ready),
+    .ldreq_age(ldreq_age),
+    .ldreq_kind(ldreq_kind),
+    .ldreq_vaddr(ldreq_vaddr),
+    .ldreq_slot(ldreq_slot),
+    .streq_valid(streq_valid),
+    .streq_ready(streq_ready),
+    .streq_age(streq_age),
+    .streq_kind(streq_kind),
+    .streq_last(streq_last),
+    .streq_vaddr(streq_vaddr),
+    .streq_vend(streq_vend),
+    .streq_map(streq_map),
+    .m_lrda_valid(m_lrda_valid),
+    .m_lrda_ready(m_lrda_ready),
+    .m_lrda_preg(m_lrda_preg),
+    .m_lrda_row(m_lrda_row),
+    .m_lrda_rvalid(m_lrda_rvalid),
+    .idle(idle),
+    .order_count_reg(order_count_reg),
+    .ld_held(ld_mask_held),
+    .st_held(st_mask_held)
+);

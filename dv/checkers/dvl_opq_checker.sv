@@ -1,0 +1,213 @@
+`include "dvl_defs.vh"
+
+module dvl_opq_checker #(
+    parameter VLEN = 1024,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter AGE_W = 8
+) (
+    input clk,
+    input rst,
+    input s_uop_ready,
+    input s_flush_valid,
+    input [AGE_W-1:0] s_flush_age,
+    input m_cpl_valid,
+    input m_cpl_ready,
+    input [AGE_W-1:0] m_cpl_age,
+    input m_cpl_store,
+    input [1:0] m_cpl_status,
+    input [$clog2(VLEN):0] m_cpl_vstart,
+    input [63:0] m_cpl_tval,
+    input agen_ld_ready,
+    input wbq_ready,
+    input ld_start,
+    input st_op_valid,
+    input st_op_ready,
+    input st_op_pass2,
+    input [(SQ_DEPTH > 1 ? $clog2(SQ_DEPTH) : 1)-1:0] st_op_sq,
+    input [$clog2(VLEN):0] st_op_limit,
+    input [AGE_W-1:0] st_op_age,
+    input p1_valid,
+    input [(SQ_DEPTH > 1 ? $clog2(SQ_DEPTH) : 1)-1:0] p1_sq,
+    input ld_cpl_ready,
+    input st_cpl_valid,
+    input st_cpl_ready,
+    input [AGE_W-1:0] st_cpl_age,
+    input sth_valid,
+    input [AGE_W-1:0] sth_age,
+    input sth_committed,
+    input idle,
+    input [LQ_DEPTH-1:0] lq_valid_reg,
+    input [(LQ_DEPTH > 1 ? $clog2(LQ_DEPTH) : 1)-1:0] lq_head_reg,
+    input [SQ_DEPTH-1:0] sq_valid_reg,
+    input [SQ_DEPTH-1:0] sq_p1_started_reg,
+    input [SQ_DEPTH-1:0] sq_p1_done_reg,
+    input [SQ_DEPTH-1:0] sq_p2_started_reg,
+    input [SQ_DEPTH-1:0] sq_fault_reg,
+    input [SQ_DEPTH-1:0] sq_kseg_ok_reg,
+    input [(SQ_DEPTH > 1 ? $clog2(SQ_DEPTH) : 1)-1:0] sq_head_reg,
+    input [SQ_DEPTH-1:0] ld_block
+);
+
+  `include "dvl_func.vh"
+
+  localparam LQ_W = LQ_DEPTH > 1 ? $clog2(LQ_DEPTH) : 1;
+  localparam SQ_W = SQ_DEPTH > 1 ? $clog2(SQ_DEPTH) : 1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // nothing is accepted or offered in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !s_uop_ready && !m_cpl_valid && !st_op_valid && !ld_start
+                                  && !ld_cpl_ready && !st_cpl_ready);
+
+  // completion port
+  a_cpl_stable :
+  assert property (m_cpl_valid && !m_cpl_ready && !s_flush_valid |=> m_cpl_valid && $stable(
+      m_cpl_age
+  ) && $stable(
+      m_cpl_store
+  ) && $stable(
+      m_cpl_status
+  ) && $stable(
+      m_cpl_vstart
+  ) && $stable(
+      m_cpl_tval
+  ));
+  a_cpl_not_squashed :
+  assert property (s_flush_valid |=> !m_cpl_valid || !age_younger(m_cpl_age, $past(s_flush_age)));
+  a_cpl_status :
+  assert property (m_cpl_valid |-> m_cpl_status != 2'd3);
+  a_cpl_trim_load :
+  assert property (m_cpl_valid && m_cpl_status == `DVL_CPL_TRIM |-> !m_cpl_store);
+
+  // store pass requests hold until taken
+  a_st_op_stable :
+  assert property (st_op_valid && !st_op_ready && !s_flush_valid |=> st_op_valid && $stable(
+      st_op_age
+  ) && $stable(
+      st_op_pass2
+  ) && $stable(
+      st_op_sq
+  ) && $stable(
+      st_op_limit
+  ));
+  a_st_op_entry :
+  assert property (st_op_valid |-> sq_valid_reg[st_op_sq]);
+  a_pass2_head :
+  assert property (st_op_valid && st_op_pass2 |-> st_op_sq == sq_head_reg && sq_p1_done_reg[st_op_sq]
+                                 && (!sq_fault_reg[st_op_sq] || sq_kseg_ok_reg[st_op_sq]));
+  a_pass1_fresh :
+  assert property (st_op_valid && !st_op_pass2 |-> !sq_p1_started_reg[st_op_sq]);
+
+  // load start
+  a_start_ready :
+  assert property (ld_start |-> agen_ld_ready && wbq_ready);
+  a_start_gate :
+  assert property (ld_start |-> lq_valid_reg[lq_head_reg] && ld_block == {SQ_DEPTH{1'b0}});
+
+  // pass-1 results and store completions name live entries
+  a_p1_entry :
+  assert property (p1_valid && !s_flush_valid |-> sq_valid_reg[p1_sq] && sq_p1_started_reg[p1_sq]
+                               && !sq_p1_done_reg[p1_sq]);
+  a_st_cpl_head :
+  assert property (st_cpl_valid && st_cpl_ready |-> sth_valid && st_cpl_age == sth_age);
+  a_committed_sticky :
+  assert property (sth_valid && sth_committed && !(st_cpl_valid && st_cpl_ready)
+                                       |=> sth_valid && sth_committed);
+
+  // queue shape: valid entries are contiguous from the head, in age order, and pass 1 starts in queue order
+  genvar i;
+  generate
+    for (i = 1; i < LQ_DEPTH; i = i + 1) begin : g_lq
+      wire [LQ_W-1:0] here = lq_head_reg + i[LQ_W-1:0];
+      wire [LQ_W-1:0] prev = here - 1'b1;
+      a_lq_contiguous :
+      assert property (lq_valid_reg[here] |-> lq_valid_reg[prev]);
+      a_lq_order :
+      assert property (lq_valid_reg[here] |-> age_younger(
+          dvl_opq.lq_age_reg[here*AGE_W+:AGE_W], dvl_opq.lq_age_reg[prev*AGE_W+:AGE_W]
+      ));
+    end
+    for (i = 1; i < SQ_DEPTH; i = i + 1) begin : g_sq
+      wire [SQ_W-1:0] here = sq_head_reg + i[SQ_W-1:0];
+      wire [SQ_W-1:0] prev = here - 1'b1;
+      a_sq_contiguous :
+      assert property (sq_valid_reg[here] |-> sq_valid_reg[prev]);
+      a_sq_order :
+      assert property (sq_valid_reg[here] |-> age_younger(
+          dvl_opq.sq_age_reg[here*AGE_W+:AGE_W], dvl_opq.sq_age_reg[prev*AGE_W+:AGE_W]
+      ));
+      a_p1_in_order :
+      assert property (sq_valid_reg[here] && sq_p1_started_reg[here] |-> sq_p1_started_reg[prev]);
+      a_p2_head_only :
+      assert property (sq_valid_reg[here] |-> !sq_p2_started_reg[here]);
+    end
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin : g_sq_state
+      a_done_started :
+      assert property (sq_valid_reg[i] && sq_p1_done_reg[i] |-> sq_p1_started_reg[i]);
+      a_p2_after_p1 :
+      assert property (sq_valid_reg[i] && sq_p2_started_reg[i] |-> sq_p1_done_reg[i]);
+    end
+  endgenerate
+
+  a_idle_empty :
+  assert property (idle |-> !m_cpl_valid && !st_op_valid && !sth_valid && !ld_start);
+
+  c_overlap_wait :
+  cover property (lq_valid_reg[lq_head_reg] && |ld_block && |(sq_p1_done_reg & ld_block));
+  c_p1_trap :
+  cover property (st_cpl_valid && st_cpl_ready && sq_fault_reg[sq_head_reg]);
+
+endmodule
+
+bind dvl_opq dvl_opq_checker #(
+    .VLEN(VLEN),
+    .LQ_DEPTH(LQ_DEPTH),
+    .SQ_DEPTH(SQ_DEPTH),
+    .AGE_W(AGE_W)
+) u_opq_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_uop_ready(s_uop_ready),
+    .s_flush_valid(s_flush_valid),
+    .s_flush_age(s_flush_age),
+    .m_cpl_valid(m_cpl_valid),
+    .m_cpl_ready(m_cpl_ready),
+    .m_cpl_age(m_cpl_age),
+    .m_cpl_store(m_cpl_store),
+    .m_cpl_status(m_cpl_status),
+    .m_cpl_vstart(m_cpl_vstart),
+    .m_cpl_tval(m_cpl_tval),
+    .agen_ld_ready(agen_ld_ready),
+    .wbq_ready(wbq_ready),
+    .ld_start(ld_start),
+    .st_op_valid(st_op_valid),
+    .st_op_ready(st_op_ready),
+    .st_op_pass2(st_op_pass2),
+    .st_op_sq(st_op_sq),
+    .st_op_limit(st_op_limit),
+    .st_op_age(st_op_age),
+    .p1_valid(p1_valid),
+    .p1_sq(p1_sq),
+    .ld_cpl_ready(ld_cpl_ready),
+    .st_cpl_valid(st_cpl_valid),
+    .st_cpl_ready(st_cpl_ready),
+    .st_cpl_age(st_cpl_age),
+    .sth_valid(sth_valid),
+    .sth_age(sth_age),
+    .sth_committed(sth_committed),
+    .idle(idle),
+    .lq_valid_reg(lq_valid_reg),
+    .lq_head_reg(lq_head_reg),
+    .sq_valid_reg(sq_valid_reg),
+    .sq_p1_started_reg(sq_p1_started_reg),
+    .sq_p1_done_reg(sq_p1_done_reg),
+    .sq_p2_started_reg(sq_p2_started_reg),
+    .sq_fault_reg(sq_fault_reg),
+    .sq_kseg_ok_reg(sq_kseg_ok_reg),
+    .sq_head_reg(sq_head_reg),
+    .ld_block(ld_block)
+);

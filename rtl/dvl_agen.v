@@ -1,0 +1,483 @@
+`include "dvl_defs.vh"
+
+module dvl_agen #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
+    parameter NTRK = 64,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter WBQ_DEPTH = 8,
+    parameter NRP = 128,
+    parameter TLB_SETS = 16,
+    parameter TLB_WAYS = 4,
+    parameter TLB_SP = 8,
+    parameter NWALK = 2,
+    parameter NADDR = 4,
+    parameter NPARK = 8,
+    parameter PA_W = 48,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter SIG_W = 32
+) (
+    clk,
+    rst,
+
+    s_flush_valid,
+    s_flush_age,
+
+    ld_start,
+    agen_ld_ready,
+    ld_op_age,
+    ld_op_mode,
+    ld_op_nf,
+    ld_op_eew,
+    ld_op_ieew,
+    ld_op_emul,
+    ld_op_iemul,
+    ld_op_vm,
+    ld_op_evl,
+    ld_op_vstart,
+    ld_op_base,
+    ld_op_stride,
+    ld_op_vs2,
+    ld_op_v0,
+
+    st_op_valid,
+    st_op_ready,
+    st_op_pass2,
+    st_op_sq,
+    st_op_limit,
+    st_op_age,
+    st_op_mode,
+    st_op_nf,
+    st_op_eew,
+    st_op_ieew,
+    st_op_emul,
+    st_op_iemul,
+    st_op_vm,
+    st_op_evl,
+    st_op_vstart,
+    st_op_base,
+    st_op_stride,
+    st_op_vs2,
+    st_op_v0,
+
+    slot_alloc_valid,
+    slot_alloc_ready,
+    slot_tail,
+    slot_pl_last,
+    slot_pl_kind,
+    slot_pl_elem,
+    slot_pl_ofs,
+    slot_pl_map,
+    slot_pl_count,
+    slot_pl_vline,
+
+    ldreq_valid,
+    ldreq_ready,
+    ldreq_age,
+    ldreq_kind,
+    ldreq_vaddr,
+    ldreq_slot,
+    ld_fault_valid,
+    ld_fault_age,
+    cancel_valid,
+    cancel_age,
+
+    streq_valid,
+    streq_ready,
+    streq_age,
+    streq_sq,
+    streq_pass2,
+    streq_kind,
+    streq_last,
+    streq_vaddr,
+    streq_vend,
+    streq_elem,
+    streq_ofs,
+    streq_map,
+    streq_count,
+
+    m_lrda_valid,
+    m_lrda_ready,
+    m_lrda_preg,
+    m_lrda_row,
+    m_lrda_rvalid,
+    m_lrda_rdata,
+
+    idle
+);
+
+  `include "dvl_params.vh"
+
+  input clk;
+  input rst;
+
+  input s_flush_valid;
+  input [AGE_W-1:0] s_flush_age;
+
+  // load op
+  input ld_start;
+  output agen_ld_ready;
+  input [AGE_W-1:0] ld_op_age;
+  input [`DVL_MODE_W-1:0] ld_op_mode;
+  input [2:0] ld_op_nf;
+  input [1:0] ld_op_eew;
+  input [1:0] ld_op_ieew;
+  input [1:0] ld_op_emul;
+  input [1:0] ld_op_iemul;
+  input ld_op_vm;
+  input [VL_W-1:0] ld_op_evl;
+  input [VL_W-1:0] ld_op_vstart;
+  input [63:0] ld_op_base;
+  input [63:0] ld_op_stride;
+  input [PREG_W-1:0] ld_op_vs2;
+  input [PREG_W-1:0] ld_op_v0;
+
+  // store op
+  input st_op_valid;
+  output st_op_ready;
+  input st_op_pass2;
+  input [SQ_W-1:0] st_op_sq;
+  input [VL_W-1:0] st_op_limit;
+  input [AGE_W-1:0] st_op_age;
+  input [`DVL_MODE_W-1:0] st_op_mode;
+  input [2:0] st_op_nf;
+  input [1:0] st_op_eew;
+  input [1:0] st_op_ieew;
+  input [1:0] st_op_emul;
+  input [1:0] st_op_iemul;
+  input st_op_vm;
+  input [VL_W-1:0] st_op_evl;
+  input [VL_W-1:0] st_op_vstart;
+  input [63:0] st_op_base;
+  input [63:0] st_op_stride;
+  input [PREG_W-1:0] st_op_vs2;
+  input [PREG_W-1:0] st_op_v0;
+
+  // replay slot reservation
+  output slot_alloc_valid;
+  input slot_alloc_ready;
+  input [SLOT_W-1:0] slot_tail;
+  output slot_pl_last;
+  output [`DVL_REQ_W-1:0] slot_pl_kind;
+  output [VL_W-1:0] slot_pl_elem;
+  output [5:0] slot_pl_ofs;
+  output [MAP_W-1:0] slot_pl_map;
+  output [COUNT_W-1:0] slot_pl_count;
+  output [63:6] slot_pl_vline;
+
+  // load requests
+  output ldreq_valid;
+  input ldreq_ready;
+  output [AGE_W-1:0] ldreq_age;
+  output [`DVL_REQ_W-1:0] ldreq_kind;
+  output [63:0] ldreq_vaddr;
+  output [SLOT_W-1:0] ldreq_slot;
+  input ld_fault_valid;
+  input [AGE_W-1:0] ld_fault_age;
+  input cancel_valid;
+  input [AGE_W-1:0] cancel_age;
+
+  // store requests
+  output streq_valid;
+  input streq_ready;
+  output [AGE_W-1:0] streq_age;
+  output [SQ_W-1:0] streq_sq;
+  output streq_pass2;
+  output [`DVL_REQ_W-1:0] streq_kind;
+  output streq_last;
+  output [63:0] streq_vaddr;
+  output [63:0] streq_vend;
+  output [VL_W-1:0] streq_elem;
+  output [5:0] streq_ofs;
+  output [MAP_W-1:0] streq_map;
+  output [COUNT_W-1:0] streq_count;
+
+  // lane port a
+  output m_lrda_valid;
+  input m_lrda_ready;
+  output [PREG_W-1:0] m_lrda_preg;
+  output [ROW_W-1:0] m_lrda_row;
+  input m_lrda_rvalid;
+  input [64 * NLANES - 1:0] m_lrda_rdata;
+
+  output idle;
+
+  localparam MROWS = 4;
+  localparam MCNT_W = 3;
+  localparam ORDER_DEPTH = 2 * MROWS;
+  localparam ORDER_W = $clog2(ORDER_DEPTH);
+  localparam ST_TAG_W = SQ_W + 1;
+
+  // load generator
+  wire                  ld_mrd_valid;
+  wire                  ld_mrd_ready;
+  wire [    PREG_W-1:0] ld_mrd_preg;
+  wire [     ROW_W-1:0] ld_mrd_row;
+  wire                  ld_mrsp_valid;
+  wire [    MCNT_W-1:0] ld_mask_held;
+  wire                  ld_req_valid;
+  wire                  ld_req_ready;
+  wire [     AGE_W-1:0] ld_req_age;
+  wire                  ld_req_tag;
+  wire [`DVL_REQ_W-1:0] ld_req_kind;
+  wire                  ld_req_last;
+  wire [          63:0] ld_req_vaddr;
+  wire [          63:0] ld_req_vend;
+  wire [      VL_W-1:0] ld_req_elem;
+  wire [           5:0] ld_req_ofs;
+  wire [     MAP_W-1:0] ld_req_map;
+  wire [   COUNT_W-1:0] ld_req_count;
+  wire                  ld_req_page_enter;
+  wire                  ld_busy;
+
+  dvl_agen_gen #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W),
+      .STORE(0),
+      .TAG_W(1),
+      .MROWS(MROWS),
+      .MCNT_W(MCNT_W)
+  ) u_ld (
+      .clk(clk),
+      .rst(rst),
+      .flush_valid(s_flush_valid),
+      .flush_age(s_flush_age),
+      .stop_valid(ld_fault_valid),
+      .stop_age(ld_fault_age),
+      .stop2_valid(cancel_valid),
+      .stop2_age(cancel_age),
+      .op_valid(ld_start),
+      .op_ready(agen_ld_ready),
+      .op_age(ld_op_age),
+      .op_tag(1'b0),
+      .op_mode(ld_op_mode),
+      .op_nf(ld_op_nf),
+      .op_eew(ld_op_eew),
+      .op_vm(ld_op_vm),
+      .op_evl(ld_op_evl),
+      .op_vstart(ld_op_vstart),
+      .op_base(ld_op_base),
+      .op_v0(ld_op_v0),
+      .mrd_valid(ld_mrd_valid),
+      .mrd_ready(ld_mrd_ready),
+      .mrd_preg(ld_mrd_preg),
+      .mrd_row(ld_mrd_row),
+      .mrsp_valid(ld_mrsp_valid),
+      .mrsp_data(m_lrda_rdata),
+      .mask_held(ld_mask_held),
+      .req_valid(ld_req_valid),
+      .req_ready(ld_req_ready),
+      .req_age(ld_req_age),
+      .req_tag(ld_req_tag),
+      .req_kind(ld_req_kind),
+      .req_last(ld_req_last),
+      .req_vaddr(ld_req_vaddr),
+      .req_vend(ld_req_vend),
+      .req_elem(ld_req_elem),
+      .req_ofs(ld_req_ofs),
+      .req_map(ld_req_map),
+      .req_count(ld_req_count),
+      .req_page_enter(ld_req_page_enter),
+      .busy(ld_busy)
+  );
+
+  // translation prefetch ahead of the first line in a page, skipped when that page was the last prefetched
+  reg pf_sent_reg;
+  reg pf_last_valid_reg;
+  reg [51:0] pf_last_page_reg;
+  wire [51:0] pf_page = ld_req_vaddr[63:12] + 52'd1;
+  wire pf_want = ld_req_valid && ld_req_page_enter && !pf_sent_reg
+      && !(pf_last_valid_reg && pf_last_page_reg == pf_page);
+  wire pf_take = pf_want && ldreq_ready;
+  assign ld_req_ready = !pf_want && ldreq_ready && slot_alloc_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_sent_reg <= 1'b0;
+      pf_last_valid_reg <= 1'b0;
+    end else begin
+      if (pf_take) begin
+        pf_sent_reg <= 1'b1;
+        pf_last_valid_reg <= 1'b1;
+      end
+      if (ld_req_valid && ld_req_ready) pf_sent_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pf_take) pf_last_page_reg <= pf_page;
+  end
+
+  assign ldreq_valid = ld_req_valid && (pf_want || slot_alloc_ready);
+  assign ldreq_age = ld_req_age;
+  assign ldreq_kind = pf_want ? `DVL_REQ_PREFETCH : ld_req_kind;
+  assign ldreq_vaddr = pf_want ? {pf_page, 12'd0} : ld_req_vaddr;
+  assign ldreq_slot = slot_tail;
+
+  assign slot_alloc_valid = ld_req_valid && ld_req_ready;
+  assign slot_pl_last = ld_req_last;
+  assign slot_pl_kind = ld_req_kind;
+  assign slot_pl_elem = ld_req_elem;
+  assign slot_pl_ofs = ld_req_ofs;
+  assign slot_pl_map = ld_req_map;
+  assign slot_pl_count = ld_req_count;
+  assign slot_pl_vline = ld_req_vaddr[63:6];
+
+  // store generator, pass 2 ending below the first pass-1 fault
+  wire st_mrd_valid;
+  wire st_mrd_ready;
+  wire [PREG_W-1:0] st_mrd_preg;
+  wire [ROW_W-1:0] st_mrd_row;
+  wire st_mrsp_valid;
+  wire [MCNT_W-1:0] st_mask_held;
+  wire [ST_TAG_W-1:0] st_req_tag;
+  wire st_req_page_enter;
+  wire st_busy;
+  wire [VL_W-1:0] st_op_end = (st_op_pass2 && st_op_limit < st_op_evl) ? st_op_limit : st_op_evl;
+
+  dvl_agen_gen #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W),
+      .STORE(1),
+      .TAG_W(ST_TAG_W),
+      .MROWS(MROWS),
+      .MCNT_W(MCNT_W)
+  ) u_st (
+      .clk(clk),
+      .rst(rst),
+      .flush_valid(s_flush_valid),
+      .flush_age(s_flush_age),
+      .stop_valid(1'b0),
+      .stop_age({AGE_W{1'b0}}),
+      .stop2_valid(1'b0),
+      .stop2_age({AGE_W{1'b0}}),
+      .op_valid(st_op_valid),
+      .op_ready(st_op_ready),
+      .op_age(st_op_age),
+      .op_tag({st_op_pass2, st_op_sq}),
+      .op_mode(st_op_mode),
+      .op_nf(st_op_nf),
+      .op_eew(st_op_eew),
+      .op_vm(st_op_vm),
+      .op_evl(st_op_end),
+      .op_vstart(st_op_vstart),
+      .op_base(st_op_base),
+      .op_v0(st_op_v0),
+      .mrd_valid(st_mrd_valid),
+      .mrd_ready(st_mrd_ready),
+      .mrd_preg(st_mrd_preg),
+      .mrd_row(st_mrd_row),
+      .mrsp_valid(st_mrsp_valid),
+      .mrsp_data(m_lrda_rdata),
+      .mask_held(st_mask_held),
+      .req_valid(streq_valid),
+      .req_ready(streq_ready),
+      .req_age(streq_age),
+      .req_tag(st_req_tag),
+      .req_kind(streq_kind),
+      .req_last(streq_last),
+      .req_vaddr(streq_vaddr),
+      .req_vend(streq_vend),
+      .req_elem(streq_elem),
+      .req_ofs(streq_ofs),
+      .req_map(streq_map),
+      .req_count(streq_count),
+      .req_page_enter(st_req_page_enter),
+      .busy(st_busy)
+  );
+
+  assign streq_sq = st_req_tag[SQ_W-1:0];
+  assign streq_pass2 = st_req_tag[SQ_W];
+
+  // lane port a, held grant while a request waits
+  reg grant_hold_reg;
+  reg grant_store_reg;
+  reg turn_store_reg;
+  wire grant_store = grant_hold_reg ? grant_store_reg : st_mrd_valid && (turn_store_reg || !ld_mrd_valid);
+  wire port_take = m_lrda_valid && m_lrda_ready;
+
+  assign m_lrda_valid = ld_mrd_valid || st_mrd_valid;
+  assign m_lrda_preg  = grant_store ? st_mrd_preg : ld_mrd_preg;
+  assign m_lrda_row   = grant_store ? st_mrd_row : ld_mrd_row;
+  assign ld_mrd_ready = m_lrda_ready && !grant_store;
+  assign st_mrd_ready = m_lrda_ready && grant_store;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      grant_hold_reg  <= 1'b0;
+      grant_store_reg <= 1'b0;
+      turn_store_reg  <= 1'b0;
+    end else begin
+      grant_hold_reg  <= m_lrda_valid && !m_lrda_ready;
+      grant_store_reg <= grant_store;
+      if (port_take) turn_store_reg <= !grant_store;
+    end
+  end
+
+  // response owner in request order
+  reg [ORDER_DEPTH-1:0] order_reg;
+  reg [ORDER_W-1:0] order_head_reg;
+  reg [ORDER_W-1:0] order_tail_reg;
+  reg [ORDER_W:0] order_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      order_head_reg  <= {ORDER_W{1'b0}};
+      order_tail_reg  <= {ORDER_W{1'b0}};
+      order_count_reg <= {ORDER_W + 1{1'b0}};
+    end else begin
+      if (port_take) order_tail_reg <= order_tail_reg + 1'b1;
+      if (m_lrda_rvalid) order_head_reg <= order_head_reg + 1'b1;
+      order_count_reg <= order_count_reg + {{ORDER_W{1'b0}}, port_take} - {{ORDER_W{1'b0}}, m_lrda_rvalid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (port_take) order_reg[order_tail_reg] <= grant_store;
+  end
+
+  assign st_mrsp_valid = m_lrda_rvalid && order_reg[order_head_reg];
+  assign ld_mrsp_valid = m_lrda_rvalid && !order_reg[order_head_reg];
+
+  assign idle = !ld_busy && !st_busy && order_count_reg == {ORDER_W + 1{1'b0}};
+
+  wire unused_inputs = &{1'b0, ld_op_ieew, ld_op_emul, ld_op_iemul, ld_op_stride, ld_op_vs2, ld_req_tag, ld_req_vend,
+                         st_op_ieew, st_op_emul, st_op_iemul, st_op_stride, st_op_vs2, st_req_page_enter,
+                         ld_mask_held, st_mask_held};
+
+endmodule
