@@ -1,10 +1,18 @@
 +incdir+.
 dvl_ram_1r1w.v
 dvl_opq.v
+dvl_agen_gen.v
 dvl_agen.v
 dvl_tlb.v
 dvl_trk.v
 dvl_ldal.v
+dvl_ldal_word.v
+dvl_skid.v
 dvl_stb.v
 dvl_axi.v
+dvl_tlb_array.v
+dvl_tlb_park.v
+dvl_tlb_attr.v
+dvl_trk_match.v
+dvl_trk_head.v
 dvl_top.v

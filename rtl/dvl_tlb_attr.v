@@ -64,6 +64,7 @@ module dvl_tlb_attr #(
     reg [SIZE_W-1:0] clamped;
     integer i;
     begin
+      size_mask = {CMP_W{1'b0}};
       clamped = size;
       if (size < 6'd12) clamped = 6'd12;
       if (size > 6'd47) clamped = 6'd47;
@@ -119,13 +120,14 @@ module dvl_tlb_attr #(
     input [NATTR-1:0] enable;
     input [NATTR*BASE_W-1:0] base;
     input [NATTR*CMP_W-1:0] mask;
-    reg [CMP_W-1:0] base_ext;
-    integer n;
+    reg [CMP_W-1:0] base_wide;
+    integer idx;
     begin
-      for (n = 0; n < NATTR; n = n + 1) begin
-        base_ext = {CMP_W{1'b0}};
-        base_ext[BASE_W-1:0] = base[n*BASE_W+:BASE_W];
-        region_hits[n] = enable[n] && (((pn ^ base_ext) & mask[n*CMP_W+:CMP_W]) == {CMP_W{1'b0}});
+      region_hits = {NATTR{1'b0}};
+      for (idx = 0; idx < NATTR; idx = idx + 1) begin
+        base_wide = {CMP_W{1'b0}};
+        base_wide[BASE_W-1:0] = base[idx*BASE_W+:BASE_W];
+        region_hits[idx] = enable[idx] && (((pn ^ base_wide) & mask[idx*CMP_W+:CMP_W]) == {CMP_W{1'b0}});
       end
     end
   endfunction
@@ -133,10 +135,10 @@ module dvl_tlb_attr #(
   function [2:0] region_bits;
     input [NATTR-1:0] hits;
     input [NATTR*3-1:0] bits;
-    integer n;
+    integer idx;
     begin
       region_bits = 3'd0;
-      for (n = 0; n < NATTR; n = n + 1) region_bits = region_bits | ({3{hits[n]}} & bits[n*3+:3]);
+      for (idx = 0; idx < NATTR; idx = idx + 1) region_bits = region_bits | ({3{hits[idx]}} & bits[idx*3+:3]);
     end
   endfunction
 

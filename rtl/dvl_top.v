@@ -168,7 +168,15 @@ module dvl_top #(
     output                          s_apb_pslverr
 );
 
-  `include "dvl_params.vh"
+  // channel widths, as derived in dvl_params.vh
+  localparam SLOT_W = $clog2(NRP);
+  localparam TRK_W = AXI_ID_W;
+  localparam SQ_W = (SQ_DEPTH > 1) ? $clog2(SQ_DEPTH) : 1;
+  localparam BEAT_W = (AXI_DATA_W < 512) ? $clog2(512 / AXI_DATA_W) : 1;
+  localparam LINE_W = PA_W - 6;
+  localparam SIG_IDX_W = $clog2(SIG_W);
+  localparam MAP_W = 64;
+  localparam COUNT_W = 7;
 
   // load op start
   wire                    agen_ld_ready;

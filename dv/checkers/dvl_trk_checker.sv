@@ -1,0 +1,296 @@
+`include "dvl_defs.vh"
+
+module dvl_trk_checker #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
+    parameter NTRK = 64,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter WBQ_DEPTH = 8,
+    parameter NRP = 128,
+    parameter TLB_SETS = 16,
+    parameter TLB_WAYS = 4,
+    parameter TLB_SP = 8,
+    parameter NWALK = 2,
+    parameter NADDR = 4,
+    parameter NPARK = 8,
+    parameter PA_W = 48,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter SIG_W = 32
+) (
+    clk,
+    rst,
+    s_flush_valid,
+    cancel_valid,
+    slot_alloc_valid,
+    slot_alloc_ready,
+    slot_tail,
+    tk_valid,
+    tk_ready,
+    tk_age,
+    tk_slot,
+    tk_fill,
+    tk_cause,
+    tk_line,
+    tk_ni,
+    ld_ar_valid,
+    ld_ar_ready,
+    ld_ar_id,
+    ld_ar_addr,
+    ld_ar_single,
+    ld_ar_size,
+    ld_r_valid,
+    ld_r_ready,
+    ld_r_id,
+    ld_r_data,
+    ld_r_err,
+    ld_r_last,
+    wb_valid,
+    wb_ready,
+    wb_fill,
+    wb_err,
+    wb_cause,
+    wb_beat,
+    wb_beat_last,
+    wb_data,
+    wb_pl_last,
+    wb_pl_kind,
+    wb_pl_elem,
+    wb_pl_ofs,
+    wb_pl_map,
+    wb_pl_count,
+    wb_pl_vline,
+    head_reg,
+    tail_reg,
+    issue_ptr,
+    slot_filled_reg,
+    fill_valid,
+    fill_slot,
+    fill_kind,
+    fill_buf,
+    fill_alloc,
+    consume_valid,
+    consume_live,
+    consume_buf,
+    beat_valid,
+    beat_buf,
+    beat_last,
+    buf_busy_reg
+);
+
+  `include "dvl_params.vh"
+
+  localparam PTR_W = SLOT_W + 1;
+
+  input clk;
+  input rst;
+  input s_flush_valid;
+  input cancel_valid;
+  input slot_alloc_valid;
+  input slot_alloc_ready;
+  input [SLOT_W-1:0] slot_tail;
+  input tk_valid;
+  input tk_ready;
+  input [AGE_W-1:0] tk_age;
+  input [SLOT_W-1:0] tk_slot;
+  input [`DVL_FILL_W-1:0] tk_fill;
+  input [`DVL_CAUSE_W-1:0] tk_cause;
+  input [LINE_W-1:0] tk_line;
+  input tk_ni;
+  input ld_ar_valid;
+  input ld_ar_ready;
+  input [TRK_W-1:0] ld_ar_id;
+  input [PA_W-1:0] ld_ar_addr;
+  input ld_ar_single;
+  input [2:0] ld_ar_size;
+  input ld_r_valid;
+  input ld_r_ready;
+  input [TRK_W-1:0] ld_r_id;
+  input [AXI_DATA_W-1:0] ld_r_data;
+  input ld_r_err;
+  input ld_r_last;
+  input wb_valid;
+  input wb_ready;
+  input [`DVL_FILL_W-1:0] wb_fill;
+  input wb_err;
+  input [`DVL_CAUSE_W-1:0] wb_cause;
+  input [BEAT_W-1:0] wb_beat;
+  input wb_beat_last;
+  input [AXI_DATA_W-1:0] wb_data;
+  input wb_pl_last;
+  input [`DVL_REQ_W-1:0] wb_pl_kind;
+  input [VL_W-1:0] wb_pl_elem;
+  input [5:0] wb_pl_ofs;
+  input [MAP_W-1:0] wb_pl_map;
+  input [COUNT_W-1:0] wb_pl_count;
+  input [63:6] wb_pl_vline;
+  input [PTR_W-1:0] head_reg;
+  input [PTR_W-1:0] tail_reg;
+  input [PTR_W-1:0] issue_ptr;
+  input [NRP-1:0] slot_filled_reg;
+  input fill_valid;
+  input [SLOT_W-1:0] fill_slot;
+  input [`DVL_FILL_W-1:0] fill_kind;
+  input [SLOT_W-1:0] fill_buf;
+  input fill_alloc;
+  input consume_valid;
+  input consume_live;
+  input [SLOT_W-1:0] consume_buf;
+  input beat_valid;
+  input [SLOT_W-1:0] beat_buf;
+  input beat_last;
+  input [NRP-1:0] buf_busy_reg;
+
+  // handshake stability, where a flush or cancellation may turn a held request dead
+  tk_stable: assert property (@(posedge clk) disable iff (rst)
+      tk_valid && !tk_ready && !s_flush_valid && !cancel_valid |=> tk_valid
+      && $stable({tk_age, tk_slot, tk_fill, tk_cause, tk_line, tk_ni}));
+
+  ar_stable: assert property (@(posedge clk) disable iff (rst)
+      ld_ar_valid && !ld_ar_ready |=> ld_ar_valid
+      && $stable({ld_ar_id, ld_ar_addr, ld_ar_single, ld_ar_size}));
+
+  r_stable: assert property (@(posedge clk) disable iff (rst)
+      ld_r_valid && !ld_r_ready |=> ld_r_valid && $stable({ld_r_id, ld_r_data, ld_r_err, ld_r_last}));
+
+  wb_stable: assert property (@(posedge clk) disable iff (rst)
+      wb_valid && !wb_ready |=> wb_valid && $stable({wb_fill, wb_err, wb_cause, wb_beat, wb_beat_last,
+      wb_data, wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map, wb_pl_count, wb_pl_vline}));
+
+  // read beats
+  r_last_agrees: assert property (@(posedge clk) disable iff (rst)
+      beat_valid |-> beat_last == ld_r_last);
+
+  ar_line: assert property (@(posedge clk) disable iff (rst)
+      ld_ar_valid |-> !ld_ar_single && ld_ar_addr[5:0] == 6'd0);
+
+  // the issue pointer lies between head and tail
+  ring_bound: assert property (@(posedge clk) disable iff (rst)
+      PTR_W'(tail_reg - head_reg) <= PTR_W'(NRP)
+      && PTR_W'(issue_ptr - head_reg) <= PTR_W'(tail_reg - head_reg));
+
+  alloc_not_full: assert property (@(posedge clk) disable iff (rst)
+      slot_alloc_ready |-> PTR_W'(tail_reg - head_reg) < PTR_W'(NRP) && slot_tail == tail_reg[SLOT_W-1:0]);
+
+  consume_nonempty: assert property (@(posedge clk) disable iff (rst)
+      consume_valid |-> head_reg != tail_reg && slot_filled_reg[head_reg[SLOT_W-1:0]]);
+
+  // slot fills and buffer ownership, tracked apart from the design
+  reg [NRP-1:0] allocated;
+  reg [NRP-1:0] filled;
+  reg [NRP-1:0] inflight;
+  integer refs[NRP];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      allocated <= '0;
+      filled <= '0;
+      inflight <= '0;
+      for (int b = 0; b < NRP; b++) refs[b] <= 0;
+    end else begin
+      if (fill_valid) begin
+        fill_once : assert (allocated[fill_slot] && !filled[fill_slot]);
+        filled[fill_slot] <= 1'b1;
+      end
+      if (consume_valid) begin
+        consume_filled : assert (allocated[head_reg[SLOT_W-1:0]] && filled[head_reg[SLOT_W-1:0]]);
+        allocated[head_reg[SLOT_W-1:0]] <= 1'b0;
+        filled[head_reg[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (slot_alloc_valid && slot_alloc_ready) begin
+        alloc_free_slot : assert (!allocated[slot_tail]);
+        allocated[slot_tail] <= 1'b1;
+      end
+
+      if (fill_valid && fill_alloc) begin
+        buf_free_at_alloc : assert (refs[fill_buf] == 0 && !inflight[fill_buf] && !buf_busy_reg[fill_buf]);
+        inflight[fill_buf] <= 1'b1;
+      end
+      if (beat_valid) begin
+        beat_into_read : assert (inflight[beat_buf]);
+        if (beat_last) inflight[beat_buf] <= 1'b0;
+      end
+      if (fill_valid && fill_kind == `DVL_FILL_LIVE) begin
+        merge_onto_busy : assert (fill_alloc || inflight[fill_buf]);
+      end
+      if (consume_valid && consume_live) begin
+        release_held : assert (refs[consume_buf] > 0 && buf_busy_reg[consume_buf]);
+      end
+      for (int b = 0; b < NRP; b++) begin
+        refs[b] <= refs[b] + ((fill_valid && fill_kind == `DVL_FILL_LIVE && fill_buf == SLOT_W'(b)) ? 1 : 0)
+            - ((consume_valid && consume_live && consume_buf == SLOT_W'(b)) ? 1 : 0);
+        if (refs[b] != 0 || inflight[b]) busy_while_held : assert (buf_busy_reg[b]);
+      end
+    end
+  end
+
+endmodule
+
+module dvl_trk_match_checker #(
+    parameter NTRK = 64,
+    parameter LINE_W = 42,
+    parameter TRK_W = 6
+) (
+    input clk,
+    input rst,
+    input [NTRK-1:0] trk_valid_reg,
+    input [NTRK*LINE_W-1:0] trk_line_reg,
+    input m2_alloc,
+    input [TRK_W-1:0] alloc_trk,
+    input ld_r_valid,
+    input ld_r_ready,
+    input [TRK_W-1:0] ld_r_id
+);
+
+  // a read beat always has its tracker
+  r_has_tracker: assert property (@(posedge clk) disable iff (rst)
+      ld_r_valid && ld_r_ready |-> trk_valid_reg[ld_r_id]);
+
+
+  // no two valid trackers hold one line
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int t = 0; t < NTRK; t++) begin
+        for (int u = t + 1; u < NTRK; u++) begin
+          if (trk_valid_reg[t] && trk_valid_reg[u])
+            one_tracker_per_line : assert (trk_line_reg[t*LINE_W+:LINE_W] != trk_line_reg[u*LINE_W+:LINE_W]);
+        end
+      end
+      if (m2_alloc) alloc_free_tracker : assert (!trk_valid_reg[alloc_trk]);
+    end
+  end
+
+endmodule
+
+bind dvl_trk dvl_trk_checker #(
+    .VLEN(VLEN),
+    .NLANES(NLANES),
+    .AXI_DATA_W(AXI_DATA_W),
+    .NTRK(NTRK),
+    .LQ_DEPTH(LQ_DEPTH),
+    .SQ_DEPTH(SQ_DEPTH),
+    .WBQ_DEPTH(WBQ_DEPTH),
+    .NRP(NRP),
+    .TLB_SETS(TLB_SETS),
+    .TLB_WAYS(TLB_WAYS),
+    .TLB_SP(TLB_SP),
+    .NWALK(NWALK),
+    .NADDR(NADDR),
+    .NPARK(NPARK),
+    .PA_W(PA_W),
+    .AGE_W(AGE_W),
+    .PREG_W(PREG_W),
+    .SIG_W(SIG_W)
+) u_trk_checker (
+    .*
+);
+
+bind dvl_trk_match dvl_trk_match_checker #(
+    .NTRK(NTRK),
+    .LINE_W(LINE_W),
+    .TRK_W(TRK_W)
+) u_trk_match_checker (
+    .*
+);

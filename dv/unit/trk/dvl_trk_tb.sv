@@ -1,0 +1,967 @@
+`include "dvl_defs.vh"
+
+module dvl_trk_tb #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
+    parameter NTRK = 64,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter WBQ_DEPTH = 8,
+    parameter NRP = 128,
+    parameter TLB_SETS = 16,
+    parameter TLB_WAYS = 4,
+    parameter TLB_SP = 8,
+    parameter NWALK = 2,
+    parameter NADDR = 4,
+    parameter NPARK = 8,
+    parameter PA_W = 48,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter SIG_W = 32
+);
+
+  `include "dvl_params.vh"
+
+  localparam int CHUNKS = AXI_DATA_W / 64;
+  localparam int NPOOL = 6;
+  localparam int OP_WINDOW = 96;
+  localparam int STALL_LIMIT = 4000;
+
+  // dut ports
+  logic                    clk = 1'b0;
+  logic                    rst;
+  logic                    s_flush_valid;
+  logic [       AGE_W-1:0] s_flush_age;
+  logic                    s_commit_valid;
+  logic [       AGE_W-1:0] s_commit_age;
+  logic                    cancel_valid;
+  logic [       AGE_W-1:0] cancel_age;
+  logic                    st_done;
+  logic                    slot_alloc_valid;
+  logic                    slot_alloc_ready;
+  logic [      SLOT_W-1:0] slot_tail;
+  logic                    slot_pl_last;
+  logic [  `DVL_REQ_W-1:0] slot_pl_kind;
+  logic [        VL_W-1:0] slot_pl_elem;
+  logic [             5:0] slot_pl_ofs;
+  logic [       MAP_W-1:0] slot_pl_map;
+  logic [     COUNT_W-1:0] slot_pl_count;
+  logic [            63:6] slot_pl_vline;
+  logic                    tk_valid;
+  logic                    tk_ready;
+  logic [       AGE_W-1:0] tk_age;
+  logic [      SLOT_W-1:0] tk_slot;
+  logic [ `DVL_FILL_W-1:0] tk_fill;
+  logic [`DVL_CAUSE_W-1:0] tk_cause;
+  logic [      LINE_W-1:0] tk_line;
+  logic                    tk_ni;
+  logic                    ld_ar_valid;
+  logic                    ld_ar_ready;
+  logic [       TRK_W-1:0] ld_ar_id;
+  logic [        PA_W-1:0] ld_ar_addr;
+  logic                    ld_ar_single;
+  logic [             2:0] ld_ar_size;
+  logic                    ld_r_valid;
+  logic                    ld_r_ready;
+  logic [       TRK_W-1:0] ld_r_id;
+  logic [  AXI_DATA_W-1:0] ld_r_data;
+  logic                    ld_r_err;
+  logic                    ld_r_last;
+  logic                    wb_valid;
+  logic                    wb_ready;
+  logic [ `DVL_FILL_W-1:0] wb_fill;
+  logic                    wb_err;
+  logic [`DVL_CAUSE_W-1:0] wb_cause;
+  logic [      BEAT_W-1:0] wb_beat;
+  logic                    wb_beat_last;
+  logic [  AXI_DATA_W-1:0] wb_data;
+  logic                    wb_pl_last;
+  logic [  `DVL_REQ_W-1:0] wb_pl_kind;
+  logic [        VL_W-1:0] wb_pl_elem;
+  logic [             5:0] wb_pl_ofs;
+  logic [       MAP_W-1:0] wb_pl_map;
+  logic [     COUNT_W-1:0] wb_pl_count;
+  logic [            63:6] wb_pl_vline;
+  logic                    idle;
+
+  dvl_trk #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_age(s_flush_age),
+      .s_commit_valid(s_commit_valid),
+      .s_commit_age(s_commit_age),
+      .cancel_valid(cancel_valid),
+      .cancel_age(cancel_age),
+      .st_done(st_done),
+      .slot_alloc_valid(slot_alloc_valid),
+      .slot_alloc_ready(slot_alloc_ready),
+      .slot_tail(slot_tail),
+      .slot_pl_last(slot_pl_last),
+      .slot_pl_kind(slot_pl_kind),
+      .slot_pl_elem(slot_pl_elem),
+      .slot_pl_ofs(slot_pl_ofs),
+      .slot_pl_map(slot_pl_map),
+      .slot_pl_count(slot_pl_count),
+      .slot_pl_vline(slot_pl_vline),
+      .tk_valid(tk_valid),
+      .tk_ready(tk_ready),
+      .tk_age(tk_age),
+      .tk_slot(tk_slot),
+      .tk_fill(tk_fill),
+      .tk_cause(tk_cause),
+      .tk_line(tk_line),
+      .tk_ni(tk_ni),
+      .ld_ar_valid(ld_ar_valid),
+      .ld_ar_ready(ld_ar_ready),
+      .ld_ar_id(ld_ar_id),
+      .ld_ar_addr(ld_ar_addr),
+      .ld_ar_single(ld_ar_single),
+      .ld_ar_size(ld_ar_size),
+      .ld_r_valid(ld_r_valid),
+      .ld_r_ready(ld_r_ready),
+      .ld_r_id(ld_r_id),
+      .ld_r_data(ld_r_data),
+      .ld_r_err(ld_r_err),
+      .ld_r_last(ld_r_last),
+      .wb_valid(wb_valid),
+      .wb_ready(wb_ready),
+      .wb_fill(wb_fill),
+      .wb_err(wb_err),
+      .wb_cause(wb_cause),
+      .wb_beat(wb_beat),
+      .wb_beat_last(wb_beat_last),
+      .wb_data(wb_data),
+      .wb_pl_last(wb_pl_last),
+      .wb_pl_kind(wb_pl_kind),
+      .wb_pl_elem(wb_pl_elem),
+      .wb_pl_ofs(wb_pl_ofs),
+      .wb_pl_map(wb_pl_map),
+      .wb_pl_count(wb_pl_count),
+      .wb_pl_vline(wb_pl_vline),
+      .idle(idle)
+  );
+
+  // model records
+
+  typedef struct {
+    int op;
+    logic [AGE_W-1:0] age;
+    logic last;
+    logic [`DVL_REQ_W-1:0] kind;
+    logic [VL_W-1:0] elem;
+    logic [5:0] ofs;
+    logic [MAP_W-1:0] map;
+    logic [COUNT_W-1:0] count;
+    logic [63:6] vline;
+    logic [`DVL_FILL_W-1:0] fill;
+    logic [`DVL_CAUSE_W-1:0] cause;
+    logic [LINE_W-1:0] line;
+    bit tk_sent;
+    longint tk_time;
+    logic [`DVL_FILL_W-1:0] tk_fill_sent;
+    int items;
+    int serial;
+  } slot_rec_t;
+
+  typedef struct {
+    logic [AGE_W-1:0] age;
+    bit killed;
+    longint kill_time;
+    bit flushed;
+    longint flush_time;
+  } op_rec_t;
+
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    int id;
+    longint ar_time;
+    longint ready_time;
+    longint arrive_time[8];
+    bit err[8];
+    int sent;
+    bit done;
+    longint last_time;
+  } read_rec_t;
+
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    logic [`DVL_FILL_W-1:0] fill;
+    bit new_op;
+    int map_kind;
+  } dir_rec_t;
+
+  slot_rec_t slots[int];
+  op_rec_t ops[int];
+  read_rec_t reads[int];
+  int id_serial[NTRK];
+  int pending_tk[$];
+  dir_rec_t dir_q[$];
+  longint nomerge_times[$];
+  logic [LINE_W-1:0] pool[NPOOL];
+
+  longint cyc = 0;
+  int errors = 0;
+  int seq_alloc = 0;
+  int seq_head = 0;
+  int op_next = 0;
+  int op_cur = 0;
+  int op_slots_left = 0;
+  int serial_next = 0;
+  int merges = 0;
+  int reads_total = 0;
+  int faults_seen = 0;
+  int deads_seen = 0;
+  int ends_seen = 0;
+  int err_items = 0;
+  longint last_progress = 0;
+
+  // drive state of the neighbours
+  bit alloc_held;
+  int alloc_seq_held;
+  bit tk_held;
+  int tk_seq_held;
+  bit r_held;
+  int r_serial_held;
+
+  // knobs set by the phases
+  bit gen_random = 0;
+  bit events_random = 0;
+  bit resp_pause = 0;
+  bit tk_in_order = 1;
+  int limit_slots = 0;
+  int wb_ready_pct = 100;
+  int ar_ready_pct = 100;
+  int r_pct = 100;
+  int lat_min = 20;
+  int lat_max = 40;
+  int err_per_mille = 0;
+  int tk_pct = 90;
+  bit r_in_order = 0;
+  int r_hold_serial = -1;
+  int wb_items = 0;
+  longint wb_first = -1;
+  longint wb_last = -1;
+  int ar_count_line[logic [LINE_W-1:0]];
+  int phase_id = 0;
+  int phase_seen = 0;
+  int st_done_req = 0;
+  int st_done_ack = 0;
+  int flush_req = 0;
+  int flush_ack = 0;
+  logic [AGE_W-1:0] flush_req_age = '0;
+  int cancel_req = 0;
+  int cancel_ack = 0;
+  logic [AGE_W-1:0] cancel_req_age = '0;
+
+  function automatic bit younger(logic [AGE_W-1:0] a, logic [AGE_W-1:0] b);
+    logic [AGE_W-1:0] diff;
+    diff = a - b;
+    return diff != 0 && diff < (1 << (AGE_W - 1));
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] beat_data(int serial, int beat, logic [LINE_W-1:0] line);
+    logic [63:0] word;
+    logic [AXI_DATA_W-1:0] data;
+    word = {serial[23:0], beat[7:0], line[31:0]};
+    for (int k = 0; k < CHUNKS; k++) data[k*64+:64] = word ^ (64'(k) << 56);
+    return data;
+  endfunction
+
+  function automatic void active_beats(logic [MAP_W-1:0] map, ref int list[$]);
+    list.delete();
+    for (int b = 0; b < BEATS; b++) begin
+      if (((map >> (b * BEAT_BYTES)) & MAP_W'((65'd1 << BEAT_BYTES) - 1)) != 0) list.push_back(b);
+    end
+  endfunction
+
+  function automatic logic [MAP_W-1:0] random_map();
+    logic [MAP_W-1:0] map;
+    int lo;
+    int hi;
+    if ($urandom_range(0, 1) != 0) begin
+      lo = $urandom_range(0, 63);
+      hi = $urandom_range(lo, 63);
+      map = 0;
+      for (int i = lo; i <= hi; i++) map[i] = 1'b1;
+    end else begin
+      map = {$urandom, $urandom};
+      if ($urandom_range(0, 1) != 0) map = map & {$urandom, $urandom};
+      if (map == 0) map[$urandom_range(0, 63)] = 1'b1;
+    end
+    return map;
+  endfunction
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, text);
+  endtask
+
+  // reset of every model record, for the first reset and a reset in traffic
+  task automatic model_reset();
+    slots.delete();
+    ops.delete();
+    reads.delete();
+    pending_tk.delete();
+    nomerge_times.delete();
+    for (int t = 0; t < NTRK; t++) id_serial[t] = -1;
+    seq_alloc = 0;
+    seq_head = 0;
+    op_slots_left = 0;
+    alloc_held = 0;
+    tk_held = 0;
+    r_held = 0;
+    last_progress = cyc;
+    s_flush_valid <= 1'b0;
+    s_flush_age <= '0;
+    s_commit_valid <= 1'b0;
+    s_commit_age <= '0;
+    cancel_valid <= 1'b0;
+    cancel_age <= '0;
+    st_done <= 1'b0;
+    slot_alloc_valid <= 1'b0;
+    slot_pl_last <= 1'b0;
+    slot_pl_kind <= '0;
+    slot_pl_elem <= '0;
+    slot_pl_ofs <= '0;
+    slot_pl_map <= '0;
+    slot_pl_count <= '0;
+    slot_pl_vline <= '0;
+    tk_valid <= 1'b0;
+    tk_age <= '0;
+    tk_slot <= '0;
+    tk_fill <= '0;
+    tk_cause <= '0;
+    tk_line <= '0;
+    tk_ni <= 1'b0;
+    ld_ar_ready <= 1'b0;
+    ld_r_valid <= 1'b0;
+    ld_r_id <= '0;
+    ld_r_data <= '0;
+    ld_r_err <= 1'b0;
+    ld_r_last <= 1'b0;
+    wb_ready <= 1'b0;
+  endtask
+
+  function automatic int op_of_head();
+    if (seq_head != seq_alloc) return slots[seq_head].op;
+    return op_next;
+  endfunction
+
+  // kills every live op younger than age, or the op of exactly that age
+  task automatic kill_ops(logic [AGE_W-1:0] age, bit flush);
+    for (int o = op_of_head(); o < op_next; o++) begin
+      if (!ops.exists(o)) continue;
+      if (!ops[o].killed && (flush ? younger(ops[o].age, age) : ops[o].age == age)) begin
+        ops[o].killed = 1;
+        ops[o].kill_time = cyc;
+      end
+      if (flush && younger(ops[o].age, age) && !ops[o].flushed) begin
+        ops[o].flushed = 1;
+        ops[o].flush_time = cyc;
+      end
+    end
+    if (op_slots_left > 0 && ops[op_cur].killed) op_slots_left = 0;
+  endtask
+
+  // write-back item check
+  task automatic check_item();
+    slot_rec_t s;
+    int list[$];
+    int k;
+    int serial;
+    int beat;
+    logic [AXI_DATA_W-1:0] expect_data;
+    bit killed;
+    longint kill_time;
+    if (seq_head == seq_alloc) begin
+      fail("write-back item with an empty ring");
+      return;
+    end
+    s = slots[seq_head];
+    if (!s.tk_sent) fail($sformatf("slot %0d written back before its request", seq_head));
+    if (wb_pl_last !== s.last || wb_pl_kind !== s.kind || wb_pl_elem !== s.elem || wb_pl_ofs !== s.ofs
+        || wb_pl_map !== s.map || wb_pl_count !== s.count || wb_pl_vline !== s.vline)
+      fail($sformatf("slot %0d payload mismatch", seq_head));
+    killed = ops[s.op].flushed;
+    kill_time = ops[s.op].flush_time;
+
+    // The fill is exact, except that a flush after the request was taken may give a dead fill.
+    // A flush within two cycles of the handshake meets the request in M1 or M2, which must fill it dead.
+    // A cancellation turns dead only the requests not yet taken.
+    if (s.tk_fill_sent == `DVL_FILL_DEAD) begin
+      if (wb_fill !== `DVL_FILL_DEAD) fail($sformatf("slot %0d sent dead, filled %0d", seq_head, wb_fill));
+    end else if (killed && kill_time >= s.tk_time && kill_time <= s.tk_time + 2) begin
+      if (wb_fill !== `DVL_FILL_DEAD) fail($sformatf("slot %0d flushed in m1 or m2 but filled %0d", seq_head, wb_fill));
+    end else if (wb_fill == `DVL_FILL_DEAD) begin
+      if (!killed || kill_time < s.tk_time)
+        fail($sformatf("slot %0d filled dead without a flush in flight", seq_head));
+    end else if (wb_fill !== s.tk_fill_sent) begin
+      fail($sformatf("slot %0d fill %0d, sent %0d", seq_head, wb_fill, s.tk_fill_sent));
+    end
+
+    if (wb_fill != `DVL_FILL_LIVE) begin
+      if (!wb_beat_last) fail($sformatf("slot %0d dead, fault or end item without beat_last", seq_head));
+      if (wb_fill == `DVL_FILL_FAULT && wb_cause !== s.cause)
+        fail($sformatf("slot %0d cause %0d, sent %0d", seq_head, wb_cause, s.cause));
+      if (wb_fill == `DVL_FILL_FAULT) faults_seen++;
+      if (wb_fill == `DVL_FILL_DEAD) deads_seen++;
+      if (wb_fill == `DVL_FILL_END) ends_seen++;
+      slots[seq_head].items = 1;
+      seq_head++;
+      return;
+    end
+
+    active_beats(s.map, list);
+    k = s.items;
+    if (k >= list.size()) begin
+      fail($sformatf("slot %0d: more items than active beats", seq_head));
+      return;
+    end
+    if (int'(wb_beat) != list[k]) fail($sformatf("slot %0d item %0d beat %0d, expected %0d", seq_head, k, wb_beat, list[k]));
+    if (wb_beat_last !== (k == list.size() - 1)) fail($sformatf("slot %0d item %0d beat_last %0d", seq_head, k, wb_beat_last));
+
+    serial = int'(wb_data[63:40]);
+    beat = int'(wb_data[39:32]);
+    if (!reads.exists(serial)) begin
+      fail($sformatf("slot %0d data from no read (serial %0d)", seq_head, serial));
+    end else begin
+      expect_data = beat_data(serial, list[k], reads[serial].line);
+      if (wb_data !== expect_data || beat != list[k]) fail($sformatf("slot %0d beat %0d data corrupt", seq_head, list[k]));
+      if (reads[serial].line !== s.line)
+        fail($sformatf("slot %0d line %0h took data of line %0h", seq_head, s.line, reads[serial].line));
+      if (reads[serial].arrive_time[list[k]] < 0 || reads[serial].arrive_time[list[k]] >= cyc)
+        fail($sformatf("slot %0d beat %0d written back before it arrived", seq_head, list[k]));
+      if (wb_err !== reads[serial].err[list[k]]) fail($sformatf("slot %0d beat %0d error bit %0d", seq_head, list[k], wb_err));
+      if (wb_err) err_items++;
+      if (k > 0 && serial != s.serial) fail($sformatf("slot %0d beats from two reads", seq_head));
+      if (k == 0) begin
+        slots[seq_head].serial = serial;
+        // a read older than the request was merged onto, so it was in flight with no no-merge event since its AR
+        if (reads[serial].ar_time < s.tk_time) begin
+          merges++;
+          if (reads[serial].done && reads[serial].last_time < s.tk_time)
+            fail($sformatf("slot %0d merged onto a read already complete", seq_head));
+          foreach (nomerge_times[i]) begin
+            if (nomerge_times[i] >= reads[serial].ar_time && nomerge_times[i] <= s.tk_time)
+              fail($sformatf("slot %0d merged onto a read after a no-merge event at %0d", seq_head, nomerge_times[i]));
+          end
+        end
+      end
+    end
+    slots[seq_head].items = k + 1;
+    if (wb_beat_last) seq_head++;
+  endtask
+
+  // one cycle of every neighbour model
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (rst) begin
+      model_reset();
+    end else begin
+      if (phase_seen != phase_id) begin
+        ar_count_line.delete();
+        phase_seen = phase_id;
+      end
+
+      // port checks on the values of the cycle that ends
+      if (slot_alloc_ready && seq_alloc - seq_head >= NRP) fail("slot_alloc_ready with a full ring");
+      if (idle && (seq_head != seq_alloc)) fail("idle with slots in the ring");
+      if (idle) begin
+        for (int t = 0; t < NTRK; t++) if (id_serial[t] >= 0) fail("idle with a read outstanding");
+      end
+      if (ld_ar_valid && ld_ar_single) fail("line read with ld_ar_single");
+
+      // allocation handshake
+      if (slot_alloc_valid && slot_alloc_ready) begin
+        if (int'(slot_tail) != seq_alloc % NRP) fail($sformatf("slot_tail %0d, expected %0d", slot_tail, seq_alloc % NRP));
+        pending_tk.push_back(seq_alloc);
+        seq_alloc++;
+        alloc_held = 0;
+        last_progress = cyc;
+      end
+
+      // request handshake
+      if (tk_valid && tk_ready) begin
+        slots[tk_seq_held].tk_sent = 1;
+        slots[tk_seq_held].tk_time = cyc;
+        slots[tk_seq_held].tk_fill_sent = tk_fill;
+        tk_held = 0;
+        last_progress = cyc;
+      end
+
+      // read request
+      if (ld_ar_valid && ld_ar_ready) begin
+        int id;
+        id = int'(ld_ar_id);
+        if (ld_ar_addr[5:0] != 0) fail("line read address not line aligned");
+        if (id_serial[id] >= 0) fail($sformatf("read id %0d reused while outstanding", id));
+        for (int t = 0; t < NTRK; t++) begin
+          if (id_serial[t] >= 0 && reads[id_serial[t]].line == ld_ar_addr[PA_W-1:6])
+            fail($sformatf("second outstanding read of line %0h", ld_ar_addr[PA_W-1:6]));
+        end
+        reads[serial_next] = '{line: ld_ar_addr[PA_W-1:6], id: id, ar_time: cyc,
+                               ready_time: cyc + longint'($urandom_range(lat_min, lat_max)),
+                               arrive_time: '{default: -1}, err: '{default: 0}, sent: 0, done: 0,
+                               last_time: -1};
+        for (int b = 0; b < BEATS; b++) reads[serial_next].err[b] = ($urandom_range(0, 999) < err_per_mille);
+        id_serial[id] = serial_next;
+        if (ar_count_line.exists(ld_ar_addr[PA_W-1:6])) ar_count_line[ld_ar_addr[PA_W-1:6]]++;
+        else ar_count_line[ld_ar_addr[PA_W-1:6]] = 1;
+        serial_next++;
+        reads_total++;
+        last_progress = cyc;
+      end
+
+      // read beat
+      if (ld_r_valid && ld_r_ready) begin
+        int b;
+        b = reads[r_serial_held].sent;
+        reads[r_serial_held].arrive_time[b] = cyc;
+        reads[r_serial_held].sent = b + 1;
+        if (b + 1 == BEATS) begin
+          reads[r_serial_held].done = 1;
+          reads[r_serial_held].last_time = cyc;
+          id_serial[reads[r_serial_held].id] = -1;
+        end
+        r_held = 0;
+        last_progress = cyc;
+      end
+
+      // write-back item
+      if (wb_valid && wb_ready) begin
+        check_item();
+        wb_items++;
+        if (wb_first < 0) wb_first = cyc;
+        wb_last = cyc;
+        last_progress = cyc;
+      end
+
+      // events of the cycle that ends
+      if (s_flush_valid) begin
+        nomerge_times.push_back(cyc);
+        kill_ops(s_flush_age, 1);
+      end
+      if (cancel_valid) begin
+        nomerge_times.push_back(cyc);
+        kill_ops(cancel_age, 0);
+      end
+      if (st_done) nomerge_times.push_back(cyc);
+
+      // events of the next cycle
+      s_flush_valid <= 1'b0;
+      cancel_valid <= 1'b0;
+      st_done <= 1'b0;
+      if (flush_req != flush_ack || (events_random && $urandom_range(0, 599) == 0 && op_next > op_of_head())) begin
+        logic [AGE_W-1:0] age;
+        age = (flush_req != flush_ack) ? flush_req_age : ops[$urandom_range(op_of_head(), op_next - 1)].age;
+        s_flush_valid <= 1'b1;
+        s_flush_age <= age;
+        flush_ack = flush_req;
+      end
+      if (cancel_req != cancel_ack || (events_random && $urandom_range(0, 599) == 0 && op_next > op_of_head())) begin
+        logic [AGE_W-1:0] age;
+        age = (cancel_req != cancel_ack) ? cancel_req_age : ops[$urandom_range(op_of_head(), op_next - 1)].age;
+        cancel_valid <= 1'b1;
+        cancel_age <= age;
+        cancel_ack = cancel_req;
+      end
+      if (st_done_req != st_done_ack || (events_random && $urandom_range(0, 299) == 0)) begin
+        st_done <= 1'b1;
+        st_done_ack = st_done_req;
+      end
+      s_commit_valid <= ($urandom_range(0, 3) == 0);
+      s_commit_age <= AGE_W'($urandom);
+
+      // slot generation, one op at a time in age order
+      if (!alloc_held) begin
+        slot_alloc_valid <= 1'b0;
+        if (op_slots_left == 0 && dir_q.size() == 0 && gen_random && seq_alloc < limit_slots
+            && op_next - op_of_head() < OP_WINDOW && $urandom_range(0, 3) != 0) begin
+          op_cur = op_next;
+          op_next++;
+          ops[op_cur] = '{age: AGE_W'(op_cur), killed: 0, kill_time: 0, flushed: 0, flush_time: 0};
+          op_slots_left = $urandom_range(1, 5);
+        end
+        if (dir_q.size() != 0 && (op_slots_left == 0 || dir_q[0].new_op == 0)) begin
+          dir_rec_t d;
+          d = dir_q.pop_front();
+          if (d.new_op) begin
+            op_cur = op_next;
+            op_next++;
+            ops[op_cur] = '{age: AGE_W'(op_cur), killed: 0, kill_time: 0, flushed: 0, flush_time: 0};
+          end
+          slots[seq_alloc] = '{op: op_cur, age: ops[op_cur].age, last: 1'b1, kind: `DVL_REQ_LINE,
+                               elem: VL_W'($urandom), ofs: 6'($urandom), map: (d.map_kind == 1) ? '1 : (d.map_kind == 2) ? MAP_W'((65'd1 << BEAT_BYTES) - 1) : random_map(),
+                               count: COUNT_W'($urandom), vline: 58'({$urandom, $urandom}),
+                               fill: d.fill, cause: `DVL_CAUSE_LD_PAGE, line: d.line, tk_sent: 0,
+                               tk_time: 0, tk_fill_sent: 0, items: 0, serial: -1};
+          alloc_seq_held = seq_alloc;
+          alloc_held = 1;
+        end else if (op_slots_left > 0 && $urandom_range(0, 7) != 0) begin
+          slot_rec_t s;
+          int roll;
+          s.op = op_cur;
+          s.age = ops[op_cur].age;
+          s.last = (op_slots_left == 1);
+          roll = $urandom_range(0, 99);
+          if (s.last && roll < 25) begin
+            s.kind = `DVL_REQ_END;
+            s.fill = `DVL_FILL_END;
+          end else if (roll < 30) begin
+            s.kind = `DVL_REQ_LINE;
+            s.fill = `DVL_FILL_FAULT;
+          end else begin
+            s.kind = `DVL_REQ_LINE;
+            s.fill = `DVL_FILL_LIVE;
+          end
+          s.elem = VL_W'($urandom);
+          s.ofs = 6'($urandom);
+          s.map = random_map();
+          s.count = COUNT_W'($urandom);
+          s.vline = 58'({$urandom, $urandom});
+          s.cause = ($urandom_range(0, 1) != 0) ? `DVL_CAUSE_LD_PAGE : `DVL_CAUSE_LD_ACCESS;
+          s.line = ($urandom_range(0, 4) == 0) ? LINE_W'({$urandom, $urandom}) : pool[$urandom_range(0, NPOOL - 1)];
+          s.tk_sent = 0;
+          s.tk_time = 0;
+          s.tk_fill_sent = 0;
+          s.items = 0;
+          s.serial = -1;
+          slots[seq_alloc] = s;
+          alloc_seq_held = seq_alloc;
+          alloc_held = 1;
+          op_slots_left--;
+        end
+        if (alloc_held) begin
+          slot_rec_t s;
+          s = slots[alloc_seq_held];
+          slot_alloc_valid <= 1'b1;
+          slot_pl_last <= s.last;
+          slot_pl_kind <= s.kind;
+          slot_pl_elem <= s.elem;
+          slot_pl_ofs <= s.ofs;
+          slot_pl_map <= s.map;
+          slot_pl_count <= s.count;
+          slot_pl_vline <= s.vline;
+        end
+      end
+
+      // requests in any order, where a killed request still held turns dead
+      if (tk_held) begin
+        if (ops[slots[tk_seq_held].op].killed) tk_fill <= `DVL_FILL_DEAD;
+      end else begin
+        tk_valid <= 1'b0;
+        if (pending_tk.size() != 0 && $urandom_range(0, 99) < tk_pct) begin
+          int pick;
+          slot_rec_t s;
+          pick = tk_in_order ? 0 : $urandom_range(0, pending_tk.size() < 8 ? pending_tk.size() - 1 : 7);
+          tk_seq_held = pending_tk[pick];
+          pending_tk.delete(pick);
+          tk_held = 1;
+          s = slots[tk_seq_held];
+          tk_valid <= 1'b1;
+          tk_age <= s.age;
+          tk_slot <= SLOT_W'(tk_seq_held % NRP);
+          tk_fill <= ops[s.op].killed ? `DVL_FILL_DEAD : s.fill;
+          tk_cause <= (s.fill == `DVL_FILL_FAULT) ? s.cause : '0;
+          tk_line <= s.line;
+          tk_ni <= 1'b0;
+        end
+      end
+
+      // memory: reorders across ids, interleaves beats, stalls, injects errors
+      ld_ar_ready <= ($urandom_range(0, 99) < ar_ready_pct);
+      if (!r_held) begin
+        int ids[$];
+        ids.delete();
+        ld_r_valid <= 1'b0;
+        if (!resp_pause && $urandom_range(0, 99) < r_pct) begin
+          for (int t = 0; t < NTRK; t++) begin
+            if (id_serial[t] >= 0 && reads[id_serial[t]].ready_time <= cyc
+                && !(id_serial[t] == r_hold_serial && reads[id_serial[t]].sent > 0)) ids.push_back(t);
+          end
+          if (ids.size() != 0) begin
+            int t;
+            int b;
+            t = ids[$urandom_range(0, ids.size() - 1)];
+            // a fixed-latency memory: the oldest read first, its beats back to back
+            if (r_in_order) begin
+              foreach (ids[i]) if (id_serial[ids[i]] < id_serial[t]) t = ids[i];
+            end
+            r_serial_held = id_serial[t];
+            b = reads[r_serial_held].sent;
+            r_held = 1;
+            ld_r_valid <= 1'b1;
+            ld_r_id <= TRK_W'(t);
+            ld_r_data <= beat_data(r_serial_held, b, reads[r_serial_held].line);
+            ld_r_err <= reads[r_serial_held].err[b];
+            ld_r_last <= (b == BEATS - 1);
+          end
+        end
+      end
+
+      wb_ready <= ($urandom_range(0, 99) < wb_ready_pct);
+
+      if (cyc - last_progress > longint'(STALL_LIMIT)) begin
+        fail($sformatf("no progress for %0d cycles (head %0d, allocated %0d)", STALL_LIMIT, seq_head, seq_alloc));
+        $display("TEST FAILED (%0d errors)", errors);
+        $fatal(1);
+      end
+    end
+  end
+
+  always #5 clk = ~clk;
+
+  // phases
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain(string name);
+    longint start;
+    gen_random = 0;
+    events_random = 0;
+    resp_pause = 0;
+    start = cyc;
+    while (!(seq_head == seq_alloc && pending_tk.size() == 0 && !alloc_held && !tk_held && dir_q.size() == 0
+             && idle)) begin
+      @(posedge clk);
+      if (cyc - start > 200000) begin
+        fail($sformatf("%s: drain timed out (head %0d, allocated %0d)", name, seq_head, seq_alloc));
+        return;
+      end
+    end
+    wait_cycles(4);
+    if (!idle) fail($sformatf("%s: not idle after drain", name));
+  endtask
+
+  task automatic push_dir(logic [LINE_W-1:0] line, bit new_op);
+    dir_q.push_back('{line: line, fill: `DVL_FILL_LIVE, new_op: new_op, map_kind: 0});
+  endtask
+
+  task automatic wait_tk_done();
+    while (dir_q.size() != 0 || alloc_held || pending_tk.size() != 0 || tk_held) @(posedge clk);
+  endtask
+
+  task automatic knobs_fast();
+    wb_ready_pct = 100;
+    ar_ready_pct = 100;
+    r_pct = 100;
+    lat_min = 20;
+    lat_max = 40;
+    err_per_mille = 0;
+    tk_in_order = 1;
+    tk_pct = 100;
+  endtask
+
+  // merge: every request to a line in flight joins its read, also right behind an allocation
+  task automatic phase_merge();
+    int first;
+    int per_a;
+    int per_b;
+    per_a = (NRP >= 16) ? 12 : 6;
+    per_b = (NRP >= 16) ? 3 : 2;
+    phase_id++;
+    @(posedge clk);
+    knobs_fast();
+    resp_pause = 1;
+    first = seq_alloc;
+    for (int i = 0; i < per_a; i++) push_dir(pool[i%3], 1);
+    for (int i = 0; i < per_b; i++) push_dir(pool[3], 1);
+    wait_tk_done();
+    wait_cycles(30);
+    for (int i = 0; i < 4; i++) begin
+      if (!ar_count_line.exists(pool[i]) || ar_count_line[pool[i]] != 1)
+        fail($sformatf("merge phase: line %0d read %0d times, expected once", i,
+                       ar_count_line.exists(pool[i]) ? ar_count_line[pool[i]] : 0));
+    end
+    if (ar_count_line.size() != 4) fail("merge phase: read of a line never requested");
+    drain("merge");
+    for (int s = first; s < first + per_a + per_b; s++) begin
+      if (slots[s].serial != slots[first + (s - first < per_a ? (s - first) % 3 : per_a)].serial)
+        fail($sformatf("merge phase: slot %0d did not share its line's read", s));
+    end
+  endtask
+
+  // no-merge: after the event a request to the line in flight waits, then reads again,
+  // and a request right behind it merges onto the new read
+  task automatic phase_nomerge(int event_kind);
+    int first;
+    phase_id++;
+    @(posedge clk);
+    knobs_fast();
+    resp_pause = 1;
+    first = seq_alloc;
+    push_dir(pool[0], 1);
+    wait_tk_done();
+    while (!ar_count_line.exists(pool[0])) @(posedge clk);
+    wait_cycles(2);
+    case (event_kind)
+      0: st_done_req++;
+      1: begin
+        flush_req_age = ops[op_next-1].age;
+        flush_req++;
+      end
+      default: begin
+        cancel_req_age = ops[op_next-1].age;
+        cancel_req++;
+      end
+    endcase
+    wait_cycles(3);
+    push_dir(pool[0], 1);
+    push_dir(pool[0], 1);
+    wait_tk_done();
+    wait_cycles(30);
+    if (ar_count_line[pool[0]] != 1) fail($sformatf("no-merge phase %0d: read issued while the old read was in flight", event_kind));
+    drain($sformatf("no-merge %0d", event_kind));
+    if (ar_count_line[pool[0]] != 2) fail($sformatf("no-merge phase %0d: line read %0d times, expected twice", event_kind, ar_count_line[pool[0]]));
+    if (slots[first+1].serial == slots[first].serial) fail($sformatf("no-merge phase %0d: merged after the event", event_kind));
+    if (slots[first+2].serial != slots[first+1].serial) fail($sformatf("no-merge phase %0d: no merge behind the new read", event_kind));
+  endtask
+
+  // Every buffer busy while a tracker is free. One read stays in flight after its slot is consumed,
+  // and every other buffer is referenced by a slot held at the head. The next line must wait.
+  task automatic phase_no_buffer();
+    int first;
+    int outstanding;
+    logic [LINE_W-1:0] line_z;
+    phase_id++;
+    @(posedge clk);
+    knobs_fast();
+    first = seq_alloc;
+    r_hold_serial = serial_next;
+    dir_q.push_back('{line: LINE_W'(32'h9000), fill: `DVL_FILL_LIVE, new_op: 1, map_kind: 2});
+    while (seq_head != first + 1) @(posedge clk);
+    wb_ready_pct = 0;
+    for (int i = 0; i < NRP - 1; i++) push_dir(LINE_W'(32'h9100 + i), 1);
+    wait_tk_done();
+    do begin
+      @(posedge clk);
+      outstanding = 0;
+      for (int t = 0; t < NTRK; t++) if (id_serial[t] >= 0) outstanding++;
+    end while (outstanding != 1 || ar_count_line.size() != NRP);
+    line_z = LINE_W'(32'h9f00);
+    push_dir(line_z, 1);
+    wait_tk_done();
+    wait_cycles(30);
+    if (ar_count_line.exists(line_z)) fail("no-buffer phase: read issued with every buffer busy");
+    r_hold_serial = -1;
+    wb_ready_pct = 100;
+    drain("no-buffer");
+    if (!ar_count_line.exists(line_z)) fail("no-buffer phase: held request never read");
+  endtask
+
+  task automatic phase_random(int slots_more, int wbp, int arp, int rp, int lmin, int lmax, int errs);
+    wb_ready_pct = wbp;
+    ar_ready_pct = arp;
+    r_pct = rp;
+    lat_min = lmin;
+    lat_max = lmax;
+    err_per_mille = errs;
+    tk_in_order = 0;
+    tk_pct = 90;
+    limit_slots = seq_alloc + slots_more;
+    gen_random = 1;
+    events_random = 1;
+    while (seq_alloc < limit_slots && errors == 0) @(posedge clk);
+  endtask
+
+  // full-rate stream at a fixed latency, items per cycle against the bound of the trackers
+  task automatic phase_stream();
+    int first;
+    int items;
+    longint first_item;
+    real rate;
+    real bound;
+    knobs_fast();
+    lat_min = 60;
+    lat_max = 60;
+    r_in_order = 1;
+    first = seq_alloc;
+    items = wb_items;
+    wb_first = -1;
+    for (int i = 0; i < 4 * NRP; i++) begin
+      dir_q.push_back('{line: LINE_W'(32'h4000 + i), fill: `DVL_FILL_LIVE, new_op: (i % 16 == 0), map_kind: 1});
+    end
+    drain("stream");
+    first_item = wb_first;
+    items = wb_items - items;
+    rate = real'(items) / real'(wb_last - first_item + 1);
+    bound = real'(NTRK * BEATS) / real'(64 + BEATS);
+    if (bound > 1.0) bound = 1.0;
+    $display("stream: %0d slots, %0d items in %0d cycles, %0.3f items per cycle, tracker bound %0.3f",
+             seq_alloc - first, items, wb_last - first_item + 1, rate, bound);
+    r_in_order = 0;
+    if (rate < 0.9 * bound) fail($sformatf("stream: %0.3f items per cycle, below 0.9 of %0.3f", rate, bound));
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    rst = 1;
+    knobs_fast();
+
+    // line pool, where two lines differ only in the top bit
+    pool[0] = LINE_W'({$urandom, $urandom});
+    pool[1] = pool[0] ^ (LINE_W'(1) << (LINE_W - 1));
+    for (int i = 2; i < NPOOL; i++) pool[i] = LINE_W'({$urandom, $urandom}) ^ LINE_W'(i);
+
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst = 0;
+
+    phase_merge();
+    phase_nomerge(0);
+    phase_nomerge(1);
+    phase_nomerge(2);
+    phase_stream();
+    if (BEATS > 1) phase_no_buffer();
+    phase_random(3000, 80, 70, 60, 1, 80, 20);
+    phase_random(2000, 30, 40, 30, 1, 20, 50);
+    phase_random(2000, 100, 100, 100, 1, 120, 10);
+
+    // reset in traffic, then traffic from the first cycle after it
+    phase_random(500, 70, 70, 70, 1, 60, 20);
+    @(negedge clk);
+    rst = 1;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst = 0;
+    phase_random(1500, 70, 70, 70, 1, 60, 20);
+    drain("random");
+
+    $display("slots %0d, reads %0d, merges %0d, faults %0d, dead %0d, end %0d, error beats %0d",
+             seq_alloc, reads_total, merges, faults_seen, deads_seen, ends_seen, err_items);
+    if (merges == 0) fail("no merge seen");
+    if (deads_seen == 0) fail("no dead fill seen");
+    if (err_items == 0) fail("no error beat seen");
+    if (errors != 0) begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
