@@ -135,7 +135,7 @@ module dvl_agen_gen #(
   localparam HEAD_END_FULL = DATA_W + 64;
   localparam [SH_W:0] HEAD_END = HEAD_END_FULL[SH_W:0];
 
-  function [FLAT_W-1:0] times_fields;
+  function automatic [FLAT_W-1:0] times_fields;
     input [VL_W-1:0] count;
     input [2:0] nf;
     reg [FLAT_W-1:0] wide;
@@ -148,7 +148,7 @@ module dvl_agen_gen #(
   endfunction
 
   // lowest and highest set bit, from the isolated lowest one and or trees
-  function [5:0] encode_one;
+  function automatic [5:0] encode_one;
     input [63:0] one_hot;
     integer j;
     integer k;
@@ -162,14 +162,14 @@ module dvl_agen_gen #(
     end
   endfunction
 
-  function [5:0] lowest_set;
+  function automatic [5:0] lowest_set;
     input [63:0] bits;
     begin
       lowest_set = encode_one(bits & (~bits + 64'd1));
     end
   endfunction
 
-  function [5:0] highest_set;
+  function automatic [5:0] highest_set;
     input [63:0] bits;
     reg [63:0] reversed;
     integer j;
@@ -180,7 +180,7 @@ module dvl_agen_gen #(
   endfunction
 
   // byte mask of the offsets from low to high inclusive
-  function [63:0] byte_range;
+  function automatic [63:0] byte_range;
     input [5:0] low;
     input [5:0] high;
     reg [63:0] from_low;
@@ -193,7 +193,7 @@ module dvl_agen_gen #(
   endfunction
 
   // element mask bits spread over the bytes of each element
-  function [63:0] spread_mask;
+  function automatic [63:0] spread_mask;
     input [63:0] window;
     input [1:0] eew;
     integer j;

@@ -234,7 +234,7 @@ module dvl_axi #(
   end
 
   // burst lengths for the w beat count, one entry per accepted aw
-  reg  [     LEN_W-1:0] wlen_reg                                              [0:WLEN_DEPTH-1];
+  reg  [LEN_W*WLEN_DEPTH-1:0] wlen_reg;
   reg  [  WLEN_PTR_W:0] wlen_count_reg;
   reg  [  WLEN_PTR_W:0] wlen_count_next;
   reg  [WLEN_PTR_W-1:0] wlen_wr_reg;
@@ -272,7 +272,7 @@ module dvl_axi #(
   // write data, last set by counting beats
   wire             w_skid_ready;
   wire [  W_W-1:0] w_out;
-  wire [LEN_W-1:0] wlen_head = wlen_reg[wlen_rd_reg];
+  wire [LEN_W-1:0] wlen_head = wlen_reg[wlen_rd_reg*LEN_W+:LEN_W];
   wire             w_last = wbeat_reg == wlen_head;
   wire             w_take = st_w_valid && st_w_ready;
 
@@ -322,7 +322,7 @@ module dvl_axi #(
   end
 
   always @(posedge clk) begin
-    if (aw_take) wlen_reg[wlen_wr_reg] <= aw_len;
+    if (aw_take) wlen_reg[wlen_wr_reg*LEN_W+:LEN_W] <= aw_len;
   end
 
   // read data

@@ -1,10 +1,8 @@
-// age order, modulo 2**AGE_W
-function age_younger;
+// age order, modulo 2**AGE_W; no local variable, so every call elaborates as plain logic
+function automatic age_younger;
   input [AGE_W-1:0] a;
   input [AGE_W-1:0] b;
-  reg [AGE_W-1:0] diff;
   begin
-    diff = a - b;
-    age_younger = (diff != {AGE_W{1'b0}}) && !diff[AGE_W-1];
+    age_younger = (a != b) && (((a - b) & {1'b1, {(AGE_W - 1) {1'b0}}}) == {AGE_W{1'b0}});
   end
 endfunction

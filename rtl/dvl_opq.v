@@ -289,7 +289,7 @@ module dvl_opq #(
   localparam DIV_CNT_W = $clog2(VL_W + 1);
 
   // flat count of nf + 1 fields, as a shift-add
-  function [FLAT_W-1:0] times_fields;
+  function automatic [FLAT_W-1:0] times_fields;
     input [VL_W-1:0] count;
     input [2:0] nf;
     reg [FLAT_W-1:0] wide;
@@ -301,7 +301,7 @@ module dvl_opq #(
     end
   endfunction
 
-  function [LQ_CNT_W-1:0] count_lq;
+  function automatic [LQ_CNT_W-1:0] count_lq;
     input [LQ_DEPTH-1:0] bits;
     integer i;
     begin
@@ -310,7 +310,7 @@ module dvl_opq #(
     end
   endfunction
 
-  function [SQ_CNT_W-1:0] count_sq;
+  function automatic [SQ_CNT_W-1:0] count_sq;
     input [SQ_DEPTH-1:0] bits;
     integer i;
     begin

@@ -251,7 +251,7 @@ module dvl_tlb #(
 
   // signature bit of a physical line: the line number cut into SIG_IDX_W-bit
   // chunks from bit 0, XORed together
-  function [SIG_IDX_W-1:0] sig_fold;
+  function automatic [SIG_IDX_W-1:0] sig_fold;
     input [LINE_W-1:0] line;
     integer i;
     begin
@@ -261,7 +261,7 @@ module dvl_tlb #(
   endfunction
 
   // folds of the line bits inside a page of each level
-  function [FOLDS_W-1:0] page_folds;
+  function automatic [FOLDS_W-1:0] page_folds;
     input [38:6] va;
     reg [LINE_W-1:0] line;
     begin
@@ -277,7 +277,7 @@ module dvl_tlb #(
     end
   endfunction
 
-  function [VPN_W-1:0] level_mask;
+  function automatic [VPN_W-1:0] level_mask;
     input [1:0] level;
     begin
       level_mask = {VPN_W{1'b0}};
@@ -292,7 +292,7 @@ module dvl_tlb #(
 
   // the callers mask the vpn to at most 27 bits, below every ppn width
   /* verilator lint_off UNUSEDSIGNAL */
-  function [PPN_W-1:0] vpn_to_ppn;
+  function automatic [PPN_W-1:0] vpn_to_ppn;
     input [VPN_W-1:0] vpn;
     reg [WIDE_W-1:0] wide;
     begin
@@ -303,7 +303,7 @@ module dvl_tlb #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function noncanonical;
+  function automatic noncanonical;
     input [63:38] va;
     input [3:0] mode;
     begin
@@ -312,7 +312,7 @@ module dvl_tlb #(
     end
   endfunction
 
-  function two_or_more;
+  function automatic two_or_more;
     input [TLB_WAYS+TLB_SP-1:0] hits;
     integer i;
     reg seen;
@@ -326,7 +326,7 @@ module dvl_tlb #(
     end
   endfunction
 
-  function load_perm_fault;
+  function automatic load_perm_fault;
     input [5:0] perm;
     input [1:0] priv;
     input sum;
@@ -337,7 +337,7 @@ module dvl_tlb #(
     end
   endfunction
 
-  function store_perm_fault;
+  function automatic store_perm_fault;
     input [5:0] perm;
     input [1:0] priv;
     input sum;
@@ -347,14 +347,14 @@ module dvl_tlb #(
     end
   endfunction
 
-  function ppn_beyond;
+  function automatic ppn_beyond;
     input [43:0] ppn;
     begin
       ppn_beyond = (({1'b0, ppn} >> PPN_W) != 45'd0);
     end
   endfunction
 
-  function [WALK_W-1:0] first_one_walk;
+  function automatic [WALK_W-1:0] first_one_walk;
     input [NWALK-1:0] vector;
     integer i;
     begin
@@ -363,7 +363,7 @@ module dvl_tlb #(
     end
   endfunction
 
-  function killed_by_flush;
+  function automatic killed_by_flush;
     input [AGE_W-1:0] age;
     input flush_valid;
     input [AGE_W-1:0] flush_age;
@@ -690,6 +690,7 @@ module dvl_tlb #(
 
   wire [PPN_W-1:0] ld_ppn = read_ppn[0+:PPN_W] | vpn_to_ppn(l2_vpn & level_mask(read_level[1:0]));
   wire [5:0] ld_perm = read_perm[5:0];
+  wire ld_perm_fault = load_perm_fault(ld_perm, csr_priv, csr_sum, csr_mxr);
   wire [2:0] ld_attr = read_attr[2:0];
   wire [SIG_IDX_W-1:0] ld_sig_idx = read_sig[0+:SIG_IDX_W] ^ l2_folds_reg[read_level[1:0]*SIG_IDX_W+:SIG_IDX_W];
   wire [LINE_W-1:0] ld_line_tr = {ld_ppn, l2_vaddr_reg[11:6]};
@@ -840,7 +841,7 @@ module dvl_tlb #(
         end
       end else if (ld_prefetch) begin
         ld_emit = 1'b0;
-      end else if (load_perm_fault(ld_perm, csr_priv, csr_sum, csr_mxr)) begin
+      end else if (ld_perm_fault) begin
         ld_emit = 1'b1;
         ld_emit_fill = `DVL_FILL_FAULT;
         ld_emit_cause = `DVL_CAUSE_LD_PAGE;
@@ -1067,6 +1068,7 @@ module dvl_tlb #(
 
   wire [PPN_W-1:0] st_ppn = read_ppn[PPN_W+:PPN_W] | vpn_to_ppn(s2_vpn & level_mask(read_level[3:2]));
   wire [5:0] st_perm = read_perm[11:6];
+  wire st_perm_fault = store_perm_fault(st_perm, csr_priv, csr_sum);
   wire [2:0] st_attr = read_attr[5:3];
   wire [SIG_IDX_W-1:0] st_sig_tr = read_sig[SIG_IDX_W+:SIG_IDX_W] ^ s2_folds_reg[read_level[3:2]*SIG_IDX_W+:SIG_IDX_W];
 
@@ -1105,7 +1107,7 @@ module dvl_tlb #(
     end else if (s2_noncanon_reg) begin
       st_fault = 1'b1;
       st_cause = `DVL_CAUSE_ST_PAGE;
-    end else if (store_perm_fault(st_perm, csr_priv, csr_sum)) begin
+    end else if (st_perm_fault) begin
       st_fault = 1'b1;
       st_cause = `DVL_CAUSE_ST_PAGE;
     end else if (read_big[1] || st_attr[ATTR_NOSTORE]) begin

@@ -93,15 +93,13 @@ module dvl_tlb_array #(
   reg [SP_W-1:0] sp_victim_reg;
 
   // superpage cover test at the coarser of two levels
-  function covers;
+  function automatic covers;
     input [VPN_W-1:0] a;
     input [VPN_W-1:0] b;
     input [1:0] level;
-    reg [VPN_W-1:0] diff;
     begin
-      diff = a ^ b;
-      covers = (diff[35:27] == 9'd0) && ((level == 2'd3) || (diff[26:18] == 9'd0))
-          && ((level >= 2'd2) || (diff[17:9] == 9'd0)) && ((level != 2'd0) || (diff[8:0] == 9'd0));
+      covers = (a[35:27] == b[35:27]) && ((level == 2'd3) || (a[26:18] == b[26:18]))
+          && ((level >= 2'd2) || (a[17:9] == b[17:9])) && ((level != 2'd0) || (a[8:0] == b[8:0]));
     end
   endfunction
 
@@ -292,10 +290,10 @@ module dvl_tlb_array #(
   always @* begin
     slot_valid_next = slot_valid_reg & ~slot_fence;
     sp_valid_next = sp_valid_reg & ~sp_fence;
+    for (ve = 0; ve < TLB_WAYS; ve = ve + 1) begin
+      if (fill_small && way_conflict[ve]) slot_valid_next[(fill_set*TLB_WAYS+ve)*4+:4] = 4'd0;
+    end
     if (fill_small) begin
-      for (ve = 0; ve < TLB_WAYS; ve = ve + 1) begin
-        if (way_conflict[ve]) slot_valid_next[(fill_set*TLB_WAYS+ve)*4+:4] = 4'd0;
-      end
       if (fill_merge) slot_valid_next[(fill_set*TLB_WAYS+fill_way_index)*4+:4] =
           slot_valid_reg[(fill_set*TLB_WAYS+fill_way_index)*4+:4];
       else slot_valid_next[(fill_set*TLB_WAYS+fill_way_index)*4+:4] = 4'd0;

@@ -59,7 +59,7 @@ module dvl_tlb_attr #(
   assign s_apb_pslverr = 1'b0;
 
   // size to compare mask, clamped to the legal range
-  function [CMP_W-1:0] size_mask;
+  function automatic [CMP_W-1:0] size_mask;
     input [SIZE_W-1:0] size;
     reg [SIZE_W-1:0] clamped;
     integer i;
@@ -115,7 +115,7 @@ module dvl_tlb_attr #(
   assign s_apb_prdata = read_data;
 
   // region match on a page number
-  function [NATTR-1:0] region_hits;
+  function automatic [NATTR-1:0] region_hits;
     input [CMP_W-1:0] pn;
     input [NATTR-1:0] enable;
     input [NATTR*BASE_W-1:0] base;
@@ -132,7 +132,7 @@ module dvl_tlb_attr #(
     end
   endfunction
 
-  function [2:0] region_bits;
+  function automatic [2:0] region_bits;
     input [NATTR-1:0] hits;
     input [NATTR*3-1:0] bits;
     integer idx;

@@ -215,7 +215,7 @@ module dvl_trk #(
   wire [         DADDR_W-1:0] data_rd_addr;
   wire [      AXI_DATA_W-1:0] data_rd_data;
 
-  function [DADDR_W-1:0] beat_addr;
+  function automatic [DADDR_W-1:0] beat_addr;
     input [SLOT_W-1:0] buffer;
     input [BEAT_W-1:0] beat;
     reg [SLOT_W+BEAT_W-1:0] full;

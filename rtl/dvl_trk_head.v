@@ -109,7 +109,7 @@ module dvl_trk_head #(
   output              consume_live;
   output [SLOT_W-1:0] consume_buf;
 
-  function [BEATS-1:0] first_beat;
+  function automatic [BEATS-1:0] first_beat;
     input [BEATS-1:0] vec;
     reg [BEATS-1:0] below;
     integer i;
@@ -122,7 +122,7 @@ module dvl_trk_head #(
     end
   endfunction
 
-  function [BEAT_W-1:0] encode_beat;
+  function automatic [BEAT_W-1:0] encode_beat;
     input [BEATS-1:0] onehot;
     integer i;
     begin
@@ -136,7 +136,7 @@ module dvl_trk_head #(
   endfunction
 
   // buffer word of a beat, without a beat bit for one-beat lines
-  function [DADDR_W-1:0] beat_addr;
+  function automatic [DADDR_W-1:0] beat_addr;
     input [SLOT_W-1:0] buffer;
     input [BEAT_W-1:0] beat;
     reg [SLOT_W+BEAT_W-1:0] full;

@@ -112,7 +112,7 @@ module dvl_trk_match #(
   output busy;
 
   // lowest set bit, by a prefix tree
-  function [NTRK-1:0] first_trk;
+  function automatic [NTRK-1:0] first_trk;
     input [NTRK-1:0] vec;
     reg [NTRK-1:0] below;
     integer step;
@@ -125,7 +125,7 @@ module dvl_trk_match #(
     end
   endfunction
 
-  function [NRP-1:0] first_buf;
+  function automatic [NRP-1:0] first_buf;
     input [NRP-1:0] vec;
     reg [NRP-1:0] below;
     integer step;
@@ -138,7 +138,7 @@ module dvl_trk_match #(
     end
   endfunction
 
-  function [TRK_W-1:0] encode_trk;
+  function automatic [TRK_W-1:0] encode_trk;
     input [NTRK-1:0] onehot;
     integer i;
     begin
@@ -151,7 +151,7 @@ module dvl_trk_match #(
     end
   endfunction
 
-  function [SLOT_W-1:0] encode_buf;
+  function automatic [SLOT_W-1:0] encode_buf;
     input [NRP-1:0] onehot;
     integer i;
     begin
