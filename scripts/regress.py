@@ -25,11 +25,27 @@ def read_list(path, need_reason=False):
     return entries
 
 
-def build(config, rtl, tb_dir, log_path):
-    command = ["make", "--no-print-directory", "tb", f"CFG={config}", f"RTL={rtl}", f"TB_DIR={tb_dir}"]
+# unit testbenches: test name, file list and top module
+UNITS = {
+    "unit_tlb": ("dv/unit/tlb/tb_tlb.f", "tb_tlb"),
+    "unit_trk": ("dv/unit/trk/dvl_trk_tb.f", "dvl_trk_tb"),
+}
+
+
+def build(config, rtl, tb_dir, log_path, unit=None):
+    if unit is None:
+        command = ["make", "--no-print-directory", "tb", f"CFG={config}", f"RTL={rtl}", f"TB_DIR={tb_dir}"]
+        top = "dvl_tb_top"
+    else:
+        file_list, top = UNITS[unit]
+        params = []
+        with open(os.path.join(rtl, f"dvl_{config}.f")) as handle:
+            params = [line.strip() for line in handle if line.startswith("-G")]
+        command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                   "-j", "0", "--top-module", top, "-F", file_list, "--Mdir", tb_dir, "-o", "V" + top] + params
     with open(log_path, "w") as log:
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
-    return result.returncode == 0 and os.access(os.path.join(tb_dir, "Vdvl_tb_top"), os.X_OK)
+    return result.returncode == 0 and os.access(os.path.join(tb_dir, "V" + top), os.X_OK)
 
 
 def last_line(log_path):
@@ -39,7 +55,7 @@ def last_line(log_path):
 
 
 def run(binary, test, seed, plusargs, log_path, timeout):
-    command = [binary, f"+TEST={test}", f"+SEED={seed}", f"+verilator+seed+{seed}",
+    command = [binary, f"+TEST={test}", f"+SEED={seed}", f"+seed={seed}", f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2", "+verilator+quiet"] + plusargs
     start = time.monotonic()
     with open(log_path, "w") as log:
@@ -81,16 +97,29 @@ def main():
     logs = os.path.join(args.build, "logs")
     os.makedirs(logs, exist_ok=True)
 
-    # builds, one per configuration in the list
-    built = {}
-    for config in sorted({fields[0] for fields in entries}):
+    # builds, one per configuration and testbench in the list, several at a time
+    def target(fields):
+        return (fields[0], fields[1] if fields[1] in UNITS else None)
+
+    def tb_dir(key):
+        config, unit = key
+        return os.path.join(args.build, f"tb_{config}" if unit is None else f"{unit}_{config}")
+
+    def make_build(key):
+        config, unit = key
         if not os.path.exists(os.path.join(args.rtl, f"dvl_{config}.f")):
-            print(f"BUILD FAIL {config}: no {args.rtl}/dvl_{config}.f")
-            built[config] = False
-            continue
-        log_path = os.path.join(logs, f"build_{config}.log")
-        built[config] = build(config, args.rtl, os.path.join(args.build, f"tb_{config}"), log_path)
-        print(f"BUILD {'ok  ' if built[config] else 'FAIL'} {config} (log {log_path})", flush=True)
+            return key, False, f"no {args.rtl}/dvl_{config}.f"
+        name = config if unit is None else f"{unit}_{config}"
+        log_path = os.path.join(logs, f"build_{name}.log")
+        return key, build(config, args.rtl, tb_dir(key), log_path, unit), f"log {log_path}"
+
+    built = {}
+    keys = sorted({target(fields) for fields in entries}, key=lambda key: (key[0], key[1] or ""))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(3, args.jobs))) as pool:
+        for key, ok, detail in pool.map(make_build, keys):
+            built[key] = ok
+            name = key[0] if key[1] is None else f"{key[1]} {key[0]}"
+            print(f"BUILD {'ok  ' if ok else 'FAIL'} {name} ({detail})", flush=True)
 
     # runs
     jobs = []
@@ -107,9 +136,10 @@ def main():
 
     def work(job):
         fields, log_path = job
-        if not built[fields[0]]:
+        key = target(fields)
+        if not built[key]:
             return "fail", "build failed", 0.0
-        binary = os.path.join(args.build, f"tb_{fields[0]}", "Vdvl_tb_top")
+        binary = os.path.join(tb_dir(key), "V" + (UNITS[key[1]][1] if key[1] else "dvl_tb_top"))
         return run(binary, fields[1], fields[2], fields[3:], log_path, args.timeout)
 
     passed = failed = known_count = 0

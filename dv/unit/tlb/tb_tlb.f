@@ -1,0 +1,7 @@
++incdir+../../../rtl
+../../../rtl/dvl_tlb_array.v
+../../../rtl/dvl_tlb_park.v
+../../../rtl/dvl_tlb_attr.v
+../../../rtl/dvl_tlb.v
+../../checkers/dvl_tlb_checker.sv
+tb_tlb.sv
