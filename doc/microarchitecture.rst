@@ -96,11 +96,16 @@ Channels
        slot, and tlb may drop it
    * - ``ld_fault_*``
      - tlb to agen
-     - pulse when a request of op A faults in T2. agen stops generating
-       A and closes it with an END slot if its last slot is not yet out
+     - pulse when a request of op A faults in T2 (not for MISALIGN, which
+       agen raised itself). agen stops generating A and closes it with an
+       END slot if its last slot is not yet out, so every started op still
+       has exactly one last slot
    * - ``tk_*``
      - tlb to trk
-     - valid/ready. Exactly one per reserved slot, in any order. LIVE with
+     - valid/ready. Exactly one per reserved slot, in any order, each
+       registered one cycle after its T2 decision. A request released from
+       the park queue passes T1 and T2 again, so the store signature check
+       is repeated after every walk. LIVE with
        the physical line and the non-idempotent bit, FAULT with its cause,
        DEAD for a squashed or cancelled request, END for no access
    * - ``ld_ar_*``, ``ld_r_*``
@@ -116,10 +121,11 @@ Channels
        trk advances the head and releases the buffer reference
    * - ``cancel_*``
      - ldal to agen, tlb, trk
-     - pulse when the head reaches the first faulting slot of op A (FAULT
-       fill, error beat or trim point). agen stops A, tlb and trk turn the
-       requests of A they still hold into DEAD fills, and trk marks every
-       tracker in flight no-merge
+     - pulse, one cycle after the head takes the first faulting item of op
+       A (FAULT fill, error beat or trim point). agen stops A, tlb turns the
+       requests of A still in T1, T2 or the park queue into DEAD fills, and
+       trk marks every tracker in flight no-merge. Requests of A already
+       past the TLB are filled live and drained by the head without writes
    * - ``ld_cpl_*``
      - ldal to opq
      - valid/ready load completion, in load order
@@ -174,7 +180,8 @@ Replay slot payload
      - flat index of the first element covered. For END, the op's evl in
        flat elements
    * - ``ofs``
-     - line offset of the first byte of ``elem``
+     - line offset of the first byte of ``elem`` (for MISALIGN, the
+       misaligned offset itself, so the trap value is ``vline`` and ``ofs``)
    * - ``map``
      - contiguous modes: active byte mask of the line. Strided and indexed
        modes: ``RUN_MAX`` entries of 7 bits, entry i at bits 7i+6 to 7i, each
@@ -187,3 +194,31 @@ Replay slot payload
 A run never spans a page, and the elements of one slot lie in
 non-decreasing beat order, so a beat error always falls after every element
 written from earlier beats.
+
+Tracker match
+-------------
+
+M1 registers the compare of the request's physical line against every
+tracker and against the request in M2. M2 then acts on that result:
+
+* a squashed request, or one that is not LIVE, fills its slot with no
+  tracker;
+* a hit on a tracker that is still valid and mergeable merges, and the
+  slot takes a reference on the tracker's buffer;
+* a hit on a tracker that is still valid but no-merge holds M2 until that
+  tracker frees;
+* a hit on a tracker that has freed since M1 is treated as a miss;
+* a miss allocates a free tracker and a free buffer and issues the read,
+  and holds M2 while either is missing.
+
+M2 checks that its registered hit is still valid because the tracker can
+free between M1 and M2, and its buffer can already belong to another read.
+M2 also holds for a buffer, not only for a tracker, because a slot can
+release its reference before the read of its buffer completes, so every
+buffer can be busy while a tracker is free. Both holds end without help,
+because trackers free when their last beat arrives. The Murphi models in
+:doc:`protocol_models` show each of these rules failing when it is removed.
+
+A tracker becomes no-merge when a flush, a fault cancellation or a store
+completion is seen while it is in flight. A tracker allocated in the cycle
+of such an event is also made no-merge.

@@ -600,7 +600,7 @@ module dvl_agen_gen #(
         s3_vaddr_reg <= {s2_vline_reg, s2_low[5:3], s2_low[2:0] | s2_low_bits_reg};
         s3_vend_reg  <= {s2_vline_reg, s2_low[5:3], s2_low[2:0] | s2_low_bits_reg};
         s3_elem_reg  <= s2_elem_pos[VL_W-1:0];
-        s3_ofs_reg   <= s2_low;
+        s3_ofs_reg   <= {s2_low[5:3], s2_low[2:0] | s2_low_bits_reg};
         s3_map_reg   <= {MAP_W{1'b0}};
         s3_count_reg <= {{COUNT_W - 1{1'b0}}, 1'b1};
       end else begin
