@@ -1559,8 +1559,11 @@ Reset
 -----
 
 ``rst`` is synchronous and active high and may last any number of cycles
-from one. While it is asserted every ready output is low (including
-``s_apb_pready``), every valid output is low, and inputs are ignored. Reset
+from one. Because it acts at the clock edge, the outputs in the cycle before
+the first edge that samples it high are those the unit had before. From the
+cycle after that edge until the edge that samples it low, every ready output
+is low (including ``s_apb_pready``), every valid output is low, and inputs
+are ignored. Reset
 clears every queue, tracker, buffer, walk slot and TLB entry, and the
 attribute table.
 

@@ -147,10 +147,14 @@ module dvl_axi_checker #(
   localparam [7:0] LEN_TWO = 2 * BEATS - 1;
 
   // quiet port while reset is held
+  // armed from the first reset edge, because flops hold random values before it
+  bit reset_edge_seen = 1'b0;
+  always @(posedge clk) if (rst) reset_edge_seen <= 1'b1;
+
   reset_quiet :
   assert property (@(posedge clk) rst && $past(
       rst
-  ) |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
+  ) && reset_edge_seen |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
       !ld_ar_ready && !st_aw_ready && !st_w_ready && !ld_r_valid && !st_b_valid);
 
   // handshake stability, the port and both internal sides

@@ -16,3 +16,4 @@ lint_off -rule WIDTHTRUNC -file "*dv/checkers/dvl_axi_checker.sv"
 
 // the reset check is armed by a flag that starts clear at time zero, before any clock edge
 lint_off -rule PROCASSINIT -file "*dv/checkers/dvl_port_checker.sv"
+lint_off -rule PROCASSINIT -file "*dv/checkers/dvl_axi_checker.sv"
