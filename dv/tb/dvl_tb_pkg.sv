@@ -1,0 +1,21 @@
+`include "dvl_defs.vh"
+
+package dvl_tb_pkg;
+
+  `include "dvl_tb_types.sv"
+
+  `include "ref/dvl_ref_model.sv"
+  `include "ref/dvl_pt_builder.sv"
+  `include "ref/dvl_scoreboard.sv"
+  `include "ref/dvl_op_gen.sv"
+
+  `include "env/dvl_env.sv"
+
+  `include "tests/dvl_test_base.sv"
+  `include "tests/dvl_tests.sv"
+  `include "tests/dvl_test_list.sv"
+
+  // set by the testbench top before the first clock edge
+  dvl_env g_env;
+
+endpackage

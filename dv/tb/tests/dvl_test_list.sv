@@ -1,0 +1,60 @@
+function automatic dvl_test_base dvl_make_test(string name);
+  dvl_test_base test;
+  dvl_test_perf_stream perf;
+  case (name)
+    "us_load": begin
+      dvl_test_us_load t = new();
+      test = t;
+    end
+    "us_store": begin
+      dvl_test_us_store t = new();
+      test = t;
+    end
+    "no_access": begin
+      dvl_test_no_access t = new();
+      test = t;
+    end
+    "line_fault": begin
+      dvl_test_line_fault t = new();
+      test = t;
+    end
+    "tlb_pages": begin
+      dvl_test_tlb_pages t = new();
+      test = t;
+    end
+    "backpressure": begin
+      dvl_test_backpressure t = new();
+      test = t;
+    end
+    "whole_mask": begin
+      dvl_test_whole_mask t = new();
+      test = t;
+    end
+    "store_nomerge": begin
+      dvl_test_store_nomerge t = new();
+      test = t;
+    end
+    "reset_mid": begin
+      dvl_test_reset_mid t = new();
+      test = t;
+    end
+    "us_flush": begin
+      dvl_test_us_flush t = new();
+      test = t;
+    end
+    "random_mix", "random_contiguous": begin
+      dvl_test_random_mix t = new();
+      t.contiguous_only = name == "random_contiguous";
+      test = t;
+    end
+    "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin
+      perf = new();
+      perf.misaligned = name == "perf_stream_misaligned";
+      perf.small_pages = name == "perf_stream_4k";
+      test = perf;
+    end
+    default: return null;
+  endcase
+  test.name = name;
+  return test;
+endfunction
