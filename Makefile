@@ -15,6 +15,9 @@ JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
 
+# mutant builds compile the model without optimisation, because each one runs a single short test
+MUTANT_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 # units whose mutant rows run in ci, space separated (opq agen tlb trk ldal stb axi)
 MUTANT_UNITS ?=
 
@@ -73,7 +76,7 @@ $(ELAB_TARGETS): elab-%:
 tb:
 	@test -n "$(CFG)" || { echo "tb: set CFG"; exit 1; }
 	@test -f dv/tb.f || { echo "tb: dv/tb.f is missing"; exit 1; }
-	$(VERILATOR_TB) -F $(RTL)/dvl_$(CFG).f -F dv/tb.f $(RTL)/dvl_lint.vlt --Mdir $(or $(TB_DIR),$(BUILD)/tb_$(CFG))
+	$(VERILATOR_TB) -F $(RTL)/dvl_$(CFG).f -F dv/tb.f $(RTL)/dvl_lint.vlt --Mdir $(or $(TB_DIR),$(BUILD)/tb_$(CFG)) $(TB_FLAGS)
 
 test:
 	$(PYTHON) scripts/regress.py --list dv/tests/regress.txt --known dv/tests/known_issues.txt \
@@ -88,7 +91,8 @@ model:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-		--timeout $(MUTANT_TIMEOUT) $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
+		--timeout $(MUTANT_TIMEOUT) --jobs $(JOBS) --tb-flags '$(MUTANT_TB_FLAGS)' \
+		$(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
 
 # synthesis and timing, slow corner
 

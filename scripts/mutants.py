@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import glob
 import os
 import random
@@ -228,39 +229,44 @@ def run(args):
         print(f"mutants: no rows for units {' '.join(args.units or UNITS)}")
         failed += 1
 
-    results = []
-    for row in rows:
+    def attempt(row):
         work = os.path.join(args.build, row["id"])
         rtl_copy = os.path.join(work, "rtl")
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree(args.rtl, rtl_copy)
-        label = f"{row['id']} {row['unit']} {row['file']}:{row['line']}"
         fields = row["test"].split()
         where = apply(row, rtl_copy)
         if len(fields) < 3:
-            outcome, detail = "error", f"no test named ({row['test']!r})"
-        elif where is None:
-            outcome, detail = "error", "line gone, the row leaves the table"
-        elif not regress.build(fields[0], rtl_copy, os.path.join(work, "tb"), os.path.join(work, "build.log")):
-            outcome, detail = "error", f"does not build (log {work}/build.log), the row leaves the table"
-        else:
-            binary = os.path.join(work, "tb", "Vdvl_tb_top")
-            status, detail, _ = regress.run(binary, fields[1], fields[2], fields[3:],
-                                            os.path.join(work, "test.log"), args.timeout)
-            outcome = {"pass": "survived", "fail": "killed", "crash": "killed", "timeout": "error"}[status]
-            detail = detail or "test passed"
-            if status == "timeout":
-                detail += ", not a kill"
-        if outcome == "survived" and row["waiver"].strip():
-            outcome, detail = "waived", row["waiver"].strip()
-        if outcome == "killed":
-            killed += 1
-        elif outcome == "waived":
-            excused += 1
-        else:
-            failed += 1
-        print(f"{outcome.upper()} {label} [{row['test']}]: {detail}", flush=True)
-        results.append([row["id"], outcome, detail])
+            return "error", f"no test named ({row['test']!r})"
+        if where is None:
+            return "error", "line gone, the row leaves the table"
+        unit = fields[1] if fields[1] in regress.UNITS else None
+        if not regress.build(fields[0], rtl_copy, os.path.join(work, "tb"), os.path.join(work, "build.log"),
+                             unit=unit, tb_flags=args.tb_flags):
+            return "error", f"does not build (log {work}/build.log), the row leaves the table"
+        binary = os.path.join(work, "tb", "V" + (regress.UNITS[unit][1] if unit else "dvl_tb_top"))
+        status, detail, _ = regress.run(binary, fields[1], fields[2], fields[3:],
+                                        os.path.join(work, "test.log"), args.timeout)
+        outcome = {"pass": "survived", "fail": "killed", "crash": "killed", "timeout": "error"}[status]
+        detail = detail or "test passed"
+        if status == "timeout":
+            detail += ", not a kill"
+        return outcome, detail
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        for row, (outcome, detail) in zip(rows, pool.map(attempt, rows)):
+            label = f"{row['id']} {row['unit']} {row['file']}:{row['line']}"
+            if outcome == "survived" and row["waiver"].strip():
+                outcome, detail = "waived", row["waiver"].strip()
+            if outcome == "killed":
+                killed += 1
+            elif outcome == "waived":
+                excused += 1
+            else:
+                failed += 1
+            print(f"{outcome.upper()} {label} [{row['test']}]: {detail}", flush=True)
+            results.append([row["id"], outcome, detail])
 
     os.makedirs(args.build, exist_ok=True)
     with open(os.path.join(args.build, "results.tsv"), "w") as out:
@@ -286,6 +292,8 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--tb-flags", default="")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

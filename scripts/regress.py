@@ -32,17 +32,36 @@ UNITS = {
 }
 
 
-def build(config, rtl, tb_dir, log_path, unit=None):
+def build(config, rtl, tb_dir, log_path, unit=None, tb_flags=""):
     if unit is None:
-        command = ["make", "--no-print-directory", "tb", f"CFG={config}", f"RTL={rtl}", f"TB_DIR={tb_dir}"]
+        command = ["make", "--no-print-directory", "tb", f"CFG={config}", f"RTL={rtl}", f"TB_DIR={tb_dir}",
+                   f"TB_FLAGS={tb_flags}"]
         top = "dvl_tb_top"
     else:
         file_list, top = UNITS[unit]
         params = []
         with open(os.path.join(rtl, f"dvl_{config}.f")) as handle:
             params = [line.strip() for line in handle if line.startswith("-G")]
+        # the unit's file list with its rtl entries taken from the rtl folder given, which may be a copy
+        base = os.path.dirname(os.path.abspath(file_list))
+        home_rtl = os.path.abspath("rtl")
+        entries = []
+        with open(file_list) as handle:
+            for text in handle:
+                text = text.strip()
+                if not text:
+                    continue
+                prefix = "+incdir+" if text.startswith("+incdir+") else ""
+                path = os.path.normpath(os.path.join(base, text[len(prefix):]))
+                if path == home_rtl or path.startswith(home_rtl + os.sep):
+                    path = os.path.join(os.path.abspath(rtl), os.path.relpath(path, home_rtl))
+                entries.append(prefix + path)
+        os.makedirs(tb_dir, exist_ok=True)
+        local_list = os.path.join(tb_dir, "files.f")
+        with open(local_list, "w") as out:
+            out.write("\n".join(entries) + "\n")
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "-j", "0", "--top-module", top, "-F", file_list, "--Mdir", tb_dir, "-o", "V" + top] + params
+                   "-j", "0", "--top-module", top, "-f", local_list, "--Mdir", tb_dir, "-o", "V" + top] + params
     with open(log_path, "w") as log:
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     return result.returncode == 0 and os.access(os.path.join(tb_dir, "V" + top), os.X_OK)
