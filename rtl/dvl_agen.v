@@ -78,6 +78,7 @@ module dvl_agen #(
     ldreq_ready,
     ldreq_age,
     ldreq_kind,
+    ldreq_dead,
     ldreq_vaddr,
     ldreq_slot,
     ld_fault_valid,
@@ -173,6 +174,7 @@ module dvl_agen #(
   input ldreq_ready;
   output [AGE_W-1:0] ldreq_age;
   output [`DVL_REQ_W-1:0] ldreq_kind;
+  output ldreq_dead;
   output [63:0] ldreq_vaddr;
   output [SLOT_W-1:0] ldreq_slot;
   input ld_fault_valid;
@@ -224,6 +226,7 @@ module dvl_agen #(
   wire                  ld_req_tag;
   wire [`DVL_REQ_W-1:0] ld_req_kind;
   wire                  ld_req_last;
+  wire                  ld_req_dead;
   wire [          63:0] ld_req_vaddr;
   wire [          63:0] ld_req_vend;
   wire [      VL_W-1:0] ld_req_elem;
@@ -290,6 +293,7 @@ module dvl_agen #(
       .req_tag(ld_req_tag),
       .req_kind(ld_req_kind),
       .req_last(ld_req_last),
+      .req_dead(ld_req_dead),
       .req_vaddr(ld_req_vaddr),
       .req_vend(ld_req_vend),
       .req_elem(ld_req_elem),
@@ -305,8 +309,10 @@ module dvl_agen #(
   reg pf_last_valid_reg;
   reg [51:0] pf_last_page_reg;
   wire [51:0] pf_page = ld_req_vaddr[63:12] + 52'd1;
+
+  // the page that triggered the last prefetch is compared, so the add stays off the ready path
   wire pf_want = ld_req_valid && ld_req_page_enter && !pf_sent_reg
-      && !(pf_last_valid_reg && pf_last_page_reg == pf_page);
+      && !(pf_last_valid_reg && pf_last_page_reg == ld_req_vaddr[63:12]);
   wire pf_take = pf_want && ldreq_ready;
   assign ld_req_ready = !pf_want && ldreq_ready && slot_alloc_ready;
 
@@ -324,12 +330,13 @@ module dvl_agen #(
   end
 
   always @(posedge clk) begin
-    if (pf_take) pf_last_page_reg <= pf_page;
+    if (pf_take) pf_last_page_reg <= ld_req_vaddr[63:12];
   end
 
   assign ldreq_valid = ld_req_valid && (pf_want || slot_alloc_ready);
   assign ldreq_age = ld_req_age;
   assign ldreq_kind = pf_want ? `DVL_REQ_PREFETCH : ld_req_kind;
+  assign ldreq_dead = ld_req_dead;
   assign ldreq_vaddr = pf_want ? {pf_page, 12'd0} : ld_req_vaddr;
   assign ldreq_slot = slot_tail;
 
