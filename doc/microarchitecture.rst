@@ -93,7 +93,9 @@ Channels
      - agen to tlb
      - valid/ready. LINE, MISALIGN and END requests carry a reserved slot
        and are sent in slot order. PREFETCH carries a page address and no
-       slot, and tlb may drop it
+       slot, and tlb may drop it. ``ldreq_dead`` marks a request of an op
+       that a flush squashed while the request was still in agen, and tlb
+       fills its slot DEAD. Its age may already belong to a new op
    * - ``ld_fault_*``
      - tlb to agen
      - pulse when a request of op A faults in T2 (not for MISALIGN, which

@@ -358,6 +358,7 @@ module dvl_agen #(
   wire [MCNT_W-1:0] st_mask_held;
   wire [ST_TAG_W-1:0] st_req_tag;
   wire st_req_page_enter;
+  wire st_req_dead;
   wire st_busy;
   wire [VL_W-1:0] st_op_end = (st_op_pass2 && st_op_limit < st_op_evl) ? st_op_limit : st_op_evl;
 
@@ -418,6 +419,7 @@ module dvl_agen #(
       .req_tag(st_req_tag),
       .req_kind(streq_kind),
       .req_last(streq_last),
+      .req_dead(st_req_dead),
       .req_vaddr(streq_vaddr),
       .req_vend(streq_vend),
       .req_elem(streq_elem),
@@ -485,6 +487,6 @@ module dvl_agen #(
 
   wire unused_inputs = &{1'b0, ld_op_ieew, ld_op_emul, ld_op_iemul, ld_op_stride, ld_op_vs2, ld_req_tag, ld_req_vend,
                          st_op_ieew, st_op_emul, st_op_iemul, st_op_stride, st_op_vs2, st_req_page_enter,
-                         ld_mask_held, st_mask_held};
+                         ld_mask_held, st_mask_held, st_req_dead};
 
 endmodule

@@ -61,6 +61,7 @@ module dvl_agen_gen #(
     req_tag,
     req_kind,
     req_last,
+    req_dead,
     req_vaddr,
     req_vend,
     req_elem,
@@ -115,6 +116,7 @@ module dvl_agen_gen #(
   output [TAG_W-1:0] req_tag;
   output [`DVL_REQ_W-1:0] req_kind;
   output req_last;
+  output req_dead;
   output [63:0] req_vaddr;
   output [63:0] req_vend;
   output [VL_W-1:0] req_elem;
@@ -448,6 +450,7 @@ module dvl_agen_gen #(
   // stage 2: active bytes and element numbering
   reg s2_end_reg;
   reg s2_last_reg;
+  reg s2_dead_reg;
   reg s2_first_reg;
   reg [AGE_W-1:0] s2_age_reg;
   reg [TAG_W-1:0] s2_tag_reg;
@@ -473,7 +476,9 @@ module dvl_agen_gen #(
   wire [6:0] s2_count = {1'b0, s2_high_elem} - {1'b0, s2_low_elem} + 7'd1;
 
   wire s3_accept;
-  wire s2_squash = STORE != 0 && flush_valid && age_younger(s2_age_reg, flush_age);
+  wire s2_flushed = flush_valid && age_younger(s2_age_reg, flush_age);
+  wire s2_squash = STORE != 0 && s2_flushed;
+  wire s2_dead = s2_dead_reg || s2_flushed;
   wire s2_go = s2_valid_reg && s3_accept;
   wire s2_is_end = s2_end_reg || (!s2_any && s2_last_reg);
   wire s2_is_misalign = !s2_end_reg && s2_any && s2_misalign_reg;
@@ -490,6 +495,7 @@ module dvl_agen_gen #(
   always @(posedge clk) begin
     if (s1_go) begin
       s2_end_reg <= s1_end_mode;
+      s2_dead_reg <= s1_squash;
       s2_last_reg <= s1_item_last;
       s2_first_reg <= s1_page_enter;
       s2_age_reg <= s1_age_reg;
@@ -503,11 +509,14 @@ module dvl_agen_gen #(
       s2_window_reg <= s1_window;
       s2_pos_reg <= s1_pos_reg;
       s2_flat_end_reg <= s1_flat_end_reg;
+    end else if (s2_flushed) begin
+      s2_dead_reg <= 1'b1;
     end
   end
 
   // stage 3: request candidate
   reg s3_valid_reg;
+  reg s3_dead_reg;
   reg [AGE_W-1:0] s3_age_reg;
   reg [TAG_W-1:0] s3_tag_reg;
   reg [`DVL_REQ_W-1:0] s3_kind_reg;
@@ -525,6 +534,7 @@ module dvl_agen_gen #(
   // stage 4: request register. a masked line that is not the last waits here until the next item of its
   // op is known, so that a trailing end marker folds into it as its last flag
   reg s4_valid_reg;
+  reg s4_dead_reg;
   reg s4_masked_reg;
   reg [AGE_W-1:0] s4_age_reg;
   reg [TAG_W-1:0] s4_tag_reg;
@@ -538,8 +548,11 @@ module dvl_agen_gen #(
   reg [COUNT_W-1:0] s4_count_reg;
   reg s4_page_enter_reg;
 
-  wire s3_squash = STORE != 0 && flush_valid && age_younger(s3_age_reg, flush_age);
-  wire s4_squash = STORE != 0 && flush_valid && age_younger(s4_age_reg, flush_age);
+  wire s3_flushed = flush_valid && age_younger(s3_age_reg, flush_age);
+  wire s4_flushed = flush_valid && age_younger(s4_age_reg, flush_age);
+  wire s3_squash = STORE != 0 && s3_flushed;
+  wire s4_squash = STORE != 0 && s4_flushed;
+  wire s3_dead = s3_dead_reg || s3_flushed;
   wire s4_wait = s4_masked_reg && s4_kind_reg == `DVL_REQ_LINE && !s4_last_reg;
   wire s3_is_end = s3_kind_reg == `DVL_REQ_END;
   wire s3_fold = s3_valid_reg && s3_is_end && s4_valid_reg && s4_wait;
@@ -562,6 +575,7 @@ module dvl_agen_gen #(
 
   always @(posedge clk) begin
     if (s3_go) begin
+      s4_dead_reg <= s3_dead;
       s4_masked_reg <= s3_masked_reg;
       s4_age_reg <= s3_age_reg;
       s4_tag_reg <= s3_tag_reg;
@@ -574,13 +588,15 @@ module dvl_agen_gen #(
       s4_map_reg <= s3_map_reg;
       s4_count_reg <= s3_count_reg;
       s4_page_enter_reg <= s3_page_enter_reg;
-    end else if (s3_fold) begin
-      s4_last_reg <= 1'b1;
+    end else begin
+      if (s3_fold) s4_last_reg <= 1'b1;
+      if (s4_flushed) s4_dead_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (s2_go) begin
+      s3_dead_reg <= s2_dead;
       s3_age_reg <= s2_age_reg;
       s3_tag_reg <= s2_tag_reg;
       s3_masked_reg <= s2_masked_reg;
@@ -613,6 +629,8 @@ module dvl_agen_gen #(
         s3_map_reg   <= s2_map;
         s3_count_reg <= s2_count;
       end
+    end else if (s3_flushed) begin
+      s3_dead_reg <= 1'b1;
     end
   end
 
@@ -621,6 +639,7 @@ module dvl_agen_gen #(
   assign req_tag = s4_tag_reg;
   assign req_kind = s4_kind_reg;
   assign req_last = s4_last_reg;
+  assign req_dead = s4_dead_reg || s4_flushed;
   assign req_vaddr = s4_vaddr_reg;
   assign req_vend = s4_vend_reg;
   assign req_elem = s4_elem_reg;

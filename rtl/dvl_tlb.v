@@ -32,6 +32,7 @@ module dvl_tlb #(
     ldreq_ready,
     ldreq_age,
     ldreq_kind,
+    ldreq_dead,
     ldreq_vaddr,
     ldreq_slot,
     ld_fault_valid,
@@ -136,6 +137,7 @@ module dvl_tlb #(
   output ldreq_ready;
   input [AGE_W-1:0] ldreq_age;
   input [`DVL_REQ_W-1:0] ldreq_kind;
+  input ldreq_dead;
   input [63:0] ldreq_vaddr;
   input [SLOT_W-1:0] ldreq_slot;
   output ld_fault_valid;
@@ -372,7 +374,7 @@ module dvl_tlb #(
     end
   endfunction
 
-  wire load_kill_new = killed_by_flush(ldreq_age, s_flush_valid, s_flush_age)
+  wire load_kill_new = ldreq_dead || killed_by_flush(ldreq_age, s_flush_valid, s_flush_age)
       || (cancel_valid && (cancel_age == ldreq_age));
 
   // translation mode

@@ -238,6 +238,7 @@ module dvl_top #(
   wire                    ldreq_ready;
   wire [       AGE_W-1:0] ldreq_age;
   wire [ `DVL_REQ_W-1:0]  ldreq_kind;
+  wire                    ldreq_dead;
   wire [            63:0] ldreq_vaddr;
   wire [      SLOT_W-1:0] ldreq_slot;
   wire                    ld_fault_valid;
@@ -602,6 +603,7 @@ module dvl_top #(
       .ldreq_ready(ldreq_ready),
       .ldreq_age(ldreq_age),
       .ldreq_kind(ldreq_kind),
+      .ldreq_dead(ldreq_dead),
       .ldreq_vaddr(ldreq_vaddr),
       .ldreq_slot(ldreq_slot),
       .ld_fault_valid(ld_fault_valid),
@@ -662,6 +664,7 @@ module dvl_top #(
       .ldreq_ready(ldreq_ready),
       .ldreq_age(ldreq_age),
       .ldreq_kind(ldreq_kind),
+      .ldreq_dead(ldreq_dead),
       .ldreq_vaddr(ldreq_vaddr),
       .ldreq_slot(ldreq_slot),
       .ld_fault_valid(ld_fault_valid),

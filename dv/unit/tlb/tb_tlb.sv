@@ -40,6 +40,7 @@ module tb_tlb #(
   logic ldreq_ready;
   logic [AGE_W-1:0] ldreq_age = 0;
   logic [`DVL_REQ_W-1:0] ldreq_kind = 0;
+  logic ldreq_dead = 0;
   logic [63:0] ldreq_vaddr = 0;
   logic [SLOT_W-1:0] ldreq_slot = 0;
   logic ld_fault_valid;
