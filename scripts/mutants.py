@@ -203,10 +203,12 @@ def apply(row, rtl_copy):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        # the line moved since the draw: take the copy of its text nearest to where it was
+        matches = sorted((abs(number - index), number) for number, text in enumerate(lines)
+                         if text.strip() == row["old"])
+        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
             return None
-        index = matches[0]
+        index = matches[0][1]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
@@ -219,7 +221,8 @@ def run(args):
         print(f"mutants: {args.table} is missing")
         print("0 passed, 1 failed")
         return 1
-    rows = [row for row in read_table(args.table) if not args.units or row["unit"] in args.units]
+    rows = [row for row in read_table(args.table) if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
     waived = [row for row in read_table(args.table) if row["waiver"].strip()]
     killed = failed = excused = 0
     if len(waived) > MAX_WAIVED:
@@ -292,6 +295,7 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--tb-flags", default="")
     args = parser.parse_args()
