@@ -106,7 +106,8 @@ synth:
 	SYNTH_FILELIST=$(RTL)/dvl_$(SYNTH_CFG).f SYNTH_DIR=$(SYNTH_DIR) \
 		SYNTH_LIBS="$(ASAP7_LIBS:%=$(SYNTH_DIR)/lib/%.lib)" \
 		$(YOSYS) -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl > /dev/null
-	SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(ASAP7_LIBS:%=$(SYNTH_DIR)/lib/%.lib)" \
+	$(PYTHON) syn/ramstub.py $(SYNTH_DIR) dvl_top.v > $(SYNTH_DIR)/ramstub.log
+	SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(ASAP7_LIBS:%=$(SYNTH_DIR)/lib/%.lib) $$(cat $(SYNTH_DIR)/ram_libs.txt)" \
 		$(STA) -no_init -exit syn/sta.tcl | tee $(SYNTH_DIR)/sta.log
 	cat $(SYNTH_DIR)/stat.txt $(SYNTH_DIR)/timing.txt > $(SYNTH_DIR)/report.txt
 	@grep -q "^setup slack met" $(SYNTH_DIR)/timing.txt || { echo "synth: setup slack negative or not reported"; exit 1; }
