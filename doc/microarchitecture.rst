@@ -160,7 +160,7 @@ Channels
    * - ``st_cpl_*``
      - stb to opq
      - valid/ready completion of the oldest store, with an AXI error or
-       pass-2 fault. opq adds a pass-1 fault. The handshake is also
+       pass-2 fault (cause, vstart and tval are zero unless it traps). opq adds a pass-1 fault. The handshake is also
        ``st_done`` to trk, which marks every tracker in flight no-merge
    * - ``idle``
      - every unit

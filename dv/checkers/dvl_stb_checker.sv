@@ -172,6 +172,12 @@ module dvl_stb_checker #(
   assert property (@(posedge clk) disable iff (rst)
       st_cpl_valid |-> sth_valid && sth_age == st_cpl_age);
 
+  // the trap fields of a completion are zero unless it traps
+  cpl_ok_clean :
+  assert property (@(posedge clk) disable iff (rst)
+      st_cpl_valid && st_cpl_status == `DVL_CPL_OK |-> st_cpl_cause == '0 && st_cpl_vstart == '0
+      && st_cpl_tval == '0);
+
   // pass-2 lines the unit handles today
   sp_no_dead :
   assert property (@(posedge clk) disable iff (rst) sp_valid |-> sp_fill != `DVL_FILL_DEAD);
