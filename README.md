@@ -1,6 +1,6 @@
 # Degu-VLSU
 
-Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, written in Verilog-2005. It takes RVV 1.0 memory micro-ops from the issue logic, reads index, mask and store data from the lane register files, translates Sv39 and Sv48 addresses with its own TLB and a shared page-table walker, and keeps many cache-line reads in flight on one AXI4 master port. Loads run speculatively ahead of older stores they do not overlap, stores drain in program order after commit, and faults are precise. The server build serves an eight-lane vector unit with a 512-bit port, and the edge build a two-lane unit with a 128-bit port. The interface is specified in `doc/interface.rst`.
+Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, written in Verilog-2005. It takes RVV 1.0 memory micro-ops from the issue logic, reads mask and store data from the lane register files, translates Sv39 and Sv48 addresses with its own TLB and a shared page-table walker, and keeps many cache-line reads in flight on one AXI4 master port. Loads run speculatively ahead of older stores they do not overlap, stores drain in program order after commit, and faults are precise. The server build serves an eight-lane vector unit with a 512-bit port, and the edge build a two-lane unit with a 128-bit port. The interface is specified in `doc/interface.rst`.
 
 ## Block diagram
 
@@ -22,28 +22,31 @@ Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, wri
 
 | unit | job |
 |---|---|
-| dvl_opq | load and store queues in age order, decode, range disambiguation, commit, flush, completion |
-| dvl_agen | element addresses for every mode, line coalescing, mask and tail skipping |
-| dvl_tlb | two-port translation, sectored and superpage arrays, walks, SFENCE.VMA, attribute table |
-| dvl_trk | line trackers with replay lists, AXI read IDs, response matching |
-| dvl_ldal | element extraction, rotation, segment deinterleave, lane writes, load completion |
-| dvl_stb | store data gathering, commit-gated write combining, ordered drain |
-| dvl_axi | AXI4 master, burst formation, error mapping |
+| dvl_opq | load and store queues in age order, decode, range disambiguation, store pass-1 results, commit, flush, completion |
+| dvl_agen | load and store generators, line coalescing, mask and tail skipping, misalignment check, next-page translation prefetch |
+| dvl_tlb | two-port translation, sectored and superpage arrays, walks, park queue, SFENCE.VMA, attribute table |
+| dvl_trk | line trackers with replay lists, AXI read IDs, line buffers, in-order write-back head |
+| dvl_ldal | write-back descriptors, rotation, carried lane word, mask and tail policy, faults, load completion |
+| dvl_stb | store data gathering, commit gate, one write transaction at a time, store completion |
+| dvl_axi | AXI4 master, burst formation, registered channels, error mapping |
+
+`doc/microarchitecture.rst` describes the channels between the units and `doc/protocol_models.rst` the Murphi models of the replay protocol.
 
 ## Features
 
-This is the target feature set. Each entry shows its current status.
+Built and tested (`make test`):
 
-- Every RVV 1.0 memory instruction: unit-stride, strided, indexed ordered and unordered, segment, whole-register, mask and fault-only-first (status: in development)
-- Line trackers with replay lists, so a request to a line already in flight joins its read (status: in development)
-- Up to four element addresses per cycle with line coalescing (status: in development)
-- Speculative loads ahead of older non-overlapping stores, flush by age (status: in development)
-- Stores held until commit and drained in program order as byte-enabled lines (status: in development)
-- Sv39 and Sv48 translation with a sectored 4 KB TLB, a superpage array, concurrent walks and next-page prefetch (status: in development)
-- SFENCE.VMA by address, ASID and global, with invalidate-during-refill and multiple-hit flush (status: in development)
-- Precise page, access and misaligned faults with vstart and tval, and fault-only-first trimming (status: in development)
-- Eight-region attribute table on APB for non-idempotent, no-load and no-store memory (status: in development)
-- AXI4 master from 64 to 512 data bits (status: in development)
+- Unit-stride, fault-only-first, whole-register and mask loads and stores, masked and unmasked, every EEW and LMUL, both mask and tail policies, any vstart, aligned and misaligned bases
+- Line trackers with replay lists: a request to a line already in flight joins its read; reads in flight become no-merge at a flush, a fault cancellation or a store completion
+- Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order as byte-enabled lines
+- Flush by age at every stage, with squashed requests drained as dead fills
+- Sv39 and Sv48 translation with a sectored 4 KB array, a superpage array, concurrent walks joined by page, walk responses in any order, next-page prefetch, permission, canonical and PA_W checks, Bare and M mode
+- SFENCE.VMA by address, ASID, both and global, with invalidate-during-refill, and a whole-TLB flush on a multiple hit
+- Precise page, access, misaligned and AXI-error faults with vstart and tval, and fault-only-first trimming, for the classes above
+- Eight-region attribute table on APB with the C header `sw/dvl_regs.h`; no-load and no-store access faults are checked in the TLB unit testbench
+- AXI4 master from 64 to 512 data bits, every channel registered and tolerant of stalls
+
+Not built yet: strided, indexed and segment access, the ordering of non-idempotent loads, and the gather path (see Known issues).
 
 ## Builds
 
@@ -64,41 +67,51 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make test` | self-checking unit and top-level tests under Verilator 5.052, directed and random on fixed seeds |
-| `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make perf` | the performance tests at a fixed 60-cycle memory latency |
-| `make model` | the Murphi protocol models under rumur (outside CI) |
-| `make synth` | synthesis and timing of the full-size design in ASAP7 at 400 MHz |
+| `make lint` | Verilator `-Wall` and slang on every build, and the bound checkers with the server build |
+| `make test` | the unit testbenches and the top-level tests of `dv/tests/regress.txt` under Verilator 5.052, on fixed seeds |
+| `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets, and memories outside the RAM wrapper |
+| `make perf` | the performance tests of `dv/tests/perf.txt` at a fixed 60-cycle memory latency |
+| `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
+| `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
+| `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner (outside CI) |
+
+`.ci/run` runs `make lint`, `make elab`, `make test` and the mutant rows of the units named in the Makefile's `MUTANT_UNITS`.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit-stride load, LMUL=8, server | at least 90% of port bandwidth | not yet measured | `make perf` |
-| unit-stride load, LMUL=8, edge | at least 90% of port bandwidth | not yet measured | `make perf` |
-| 32-bit gather over 1 MiB, all TLB hits, server | 0.8 elements per cycle | not yet measured | `make perf` |
-| 32-bit gather over 1 MiB, all TLB hits, edge | 0.2 elements per cycle | not yet measured | `make perf` |
-| the same gathers with 1 in 16 TLB misses behind a 40-cycle walk | at least 75% of the all-hit rate | not yet measured | `make perf` |
-| random mixed ops per seed with a clean scoreboard | 2,000 | not yet measured | `make test` |
-| clock, ASAP7 slow corner | 400 MHz | not yet measured | `make synth` |
+| unit-stride load, LMUL=8, 60-cycle latency, server, line-aligned base | at least 90% of port bandwidth | 97.5% | `make perf` |
+| the same, server, base off a line boundary | at least 90% | 92.8% | `make perf` |
+| the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 96.9% | `make perf` |
+| unit-stride load, LMUL=8, 60-cycle latency, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make perf` |
+| the same, edge, base off a line boundary | at least 90% | 95.5% | `make perf` |
+| the same, edge, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 95.5% | `make perf` |
+| 32-bit gather over 1 MiB, all TLB hits, server and edge | 0.8 and 0.2 elements per cycle | not measured, gathers not built | `make perf` |
+| 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
+| 2,000 random ops of every class per seed | clean scoreboard | fails, strided, indexed and segment not built | `make test` |
+
+Bandwidth is counted as R beats per cycle between the first and the last beat of a stream of at least 64 ops.
 
 ## Known issues
 
-The list is maintained with each landing.
-
-- Strided, indexed, segment and non-idempotent access are not built yet.
+- Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`). The gather targets are not measured.
+- Loads from non-idempotent regions are not held until commit and go out as ordinary line reads. Stores to them are written one element per transaction, as specified.
+- The directed set of bare-metal programs for QEMU is not written yet.
+- Mutant rows of the TLB survive or were lost when their lines changed, so the TLB's share of the mutants is not in CI yet (see `doc/verification.rst`).
+- `make synth` has not completed on the current tree. Its flow synthesized an earlier copy of the full server build with a worst setup slack of +131.5 ps at 2.5 ns before placement, in 43 minutes, most of it in the TLB arrays.
+- Coverage, formal proofs and `make pnr` are not set up yet.
 
 ## Reference programs
 
-The directed set of bare-metal vector-memory programs is built with `gcc-riscv64-unknown-elf`. Spike is not served as a package here, so QEMU's riscv64 system emulator (`qemu-system-riscv64` from the Debian package `qemu-system-misc`, run with `-cpu rv64,v=true,vlen=N,elen=64`) is the nearest package and gives the expected registers for that set.
+The directed set of bare-metal vector-memory programs is to be built with `gcc-riscv64-unknown-elf`. Spike is not served as a package here, so QEMU's riscv64 system emulator (`qemu-system-riscv64` from the Debian package `qemu-system-misc`, run with `-cpu rv64,v=true,vlen=N,elen=64`) is the nearest package and will give the expected registers for that set.
 
 ## Repository
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design and its `.f` file lists |
-| `dv/` | testbench, checkers, tests (`dv/tests/cases/`, `dv/tests/fixtures/`), Murphi models |
+| `dv/` | testbench, reference model, checkers, unit testbenches, tests (`dv/tests/cases/`, `dv/tests/fixtures/`), mutant table, Murphi models |
 | `doc/` | specification, microarchitecture, protocol models, design review, verification |
-| `syn/` | synthesis and layout setup |
+| `syn/` | synthesis and timing scripts |
 | `sw/` | `dvl_regs.h`, the C register header of the attribute table |
