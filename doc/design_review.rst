@@ -25,8 +25,8 @@ whether the covering test or run has passed.
      - high
      - A carried word is written on its own when the next slot of the op is
        a fault, an error, a trim point, a dead fill or the end of the op.
-     - test r1_misaligned_fault
-     - planned
+     - ``line_fault`` (server, edge)
+     - passes
    * - R2
      - A squashed load's read of line X stalls, a store to X completes, and a
        younger load of X merges onto the old read and returns data from
@@ -35,8 +35,8 @@ whether the covering test or run has passed.
      - high
      - Reads in flight at a flush or a fault cancellation become no-merge. A
        request that matches one waits for it to end and then reads again.
-     - test r2_nomerge_flush, test r2_decerr_flush
-     - planned
+     - ``store_nomerge`` (flushed read, then a store and a load of its line); ``unit_trk`` (no-merge after a flush and a cancellation); a flush while the oldest read awaits DECERR is planned with the strided and indexed tests
+     - passes, DECERR case planned
    * - R3
      - Non-idempotent strided load whose element 0 misses the TLB and
        element 1 hits. Element 1 is read first, and past the fault if
@@ -45,16 +45,16 @@ whether the covering test or run has passed.
      - high
      - Non-idempotent requests wait until their slot is the write-back head
        and the op is committed, never merge, and stop at the first error.
-     - test r3_ni_order
-     - planned
+     - planned with non-idempotent access
+     - not built
    * - R4
      - A walk outstanding across a change of ASID or mode returns afterwards
        and is installed under the new address space.
      - high
      - The CSR inputs change only while the ``idle`` output is high, and a
        change moves outstanding walks to invalidate-during-refill.
-     - test r4_csr_switch
-     - planned
+     - ``tlb_pages`` changes mode and ASID only while idle; the port checker asserts it; a directed switch with a walk outstanding is planned
+     - assertion passes, directed case planned
    * - R5
      - A load with no active element (v0 = 0, vl = 0, or vstart >= vl) makes
        no request and never completes. A store with no transaction never
@@ -63,8 +63,8 @@ whether the covering test or run has passed.
      - The last slot of every load op carries its element count, and an op
        with no line request gets a slot of its own for it (see S6). A store
        without a transaction completes once it is committed and oldest.
-     - test r5_empty_ops
-     - planned
+     - ``no_access``, ``whole_mask``, ``random_contiguous``
+     - contiguous classes pass; ``no_access`` fails on the unbuilt classes
    * - R6
      - ``vle8ff.v`` across two missing pages where the second page's walk
        faults first. Cancellation kills the first page's request, so
@@ -72,8 +72,8 @@ whether the covering test or run has passed.
      - high
      - Cancellation starts when the write-back head reaches the faulting
        slot and covers only later slots of the op.
-     - test r6_walk_reorder
-     - planned
+     - ``unit_tlb`` (walks answered out of order); a directed top-level case is planned
+     - unit test passes, directed case planned
    * - R7
      - Under renaming the destination physical group holds a dead value, so
        the bytes the unit leaves unwritten come out wrong.
@@ -81,8 +81,8 @@ whether the covering test or run has passed.
      - The interface requires the destination group to hold the old vd
        wherever the op leaves bytes unchanged. The unit writes only the
        bytes it changes.
-     - test r7_dest_group
-     - planned
+     - every top-level test (the scoreboard compares the whole destination group after every load)
+     - passes
    * - R8
      - An LMUL=8 store written as one 16-beat burst with an error on element
        255 reports vstart = 0, and a 64-bit port would have to split the
@@ -91,7 +91,7 @@ whether the covering test or run has passed.
      - A store transaction is one line, two lines for a segment straddling a
        line boundary, or one non-idempotent element. vstart is the first
        active element of the failing transaction, stated as a known limit.
-     - test r8_store_error
+     - the reference model's store transactions and the stb checker's one-transaction rule; a directed top-level store-error test is planned
      - planned
    * - R9
      - An LMUL=8 stream larger than the TLB reach with 4 KB pages misses on
@@ -99,16 +99,16 @@ whether the covering test or run has passed.
        in the server build.
      - high
      - Contiguous ops prefetch the next page's translation (revised by S5).
-     - test r9_stream_4k (make perf)
-     - planned
+     - ``perf_stream_4k`` (``make perf``)
+     - passes (96.9% server, 95.5% edge)
    * - R10
      - The server TLB (about 14.8 Kb) would map to a 1R1W macro, but needs
        two lookup ports, a fill and a parallel fence match.
      - high
      - The TLB, the tracker table and the queues are flop arrays. Only the
        line data buffers and replay payloads are RAMs.
-     - make synth
-     - planned
+     - ``make elab`` finds no memory outside the RAM wrapper
+     - passes
    * - R11
      - The slack was computed at 85%. At 90% it is 7 cycles (server) and 4
        (edge), and a misaligned stream adds a line per op, so one bubble per
@@ -116,24 +116,24 @@ whether the covering test or run has passed.
      - medium
      - Budget corrected. Ops follow each other without a bubble, and the
        write-back head visits only beats with active bytes.
-     - test r11_misaligned_stream (make perf)
-     - planned
+     - ``perf_stream_misaligned`` (``make perf``)
+     - passes (92.8% server, 95.5% edge)
    * - R12
      - T2 with PTE select, line hash, signature lookup and park decision is
        about 22 logic levels, too long for 2.5 ns.
      - medium
      - A PPN hash is stored with each PTE slot at fill and T1 hashes the page
        offset. If T2 still fails, the check moves to M1.
-     - make synth
-     - planned
+     - synthesis of the TLB alone and of an earlier copy of the full server build with the ``make synth`` flow: the T2 paths have more than 1 ns of slack at 2.5 ns before placement
+     - passes before placement, ``make synth`` on the current tree not run
    * - R13
      - The walker is not reset with the unit, so a response from before reset
        lands on the first walk after it.
      - medium
      - The walker, lanes and memory share the unit's reset. A response for an
        idle walk slot is ignored and flagged by an assertion.
-     - test r13_reset_traffic
-     - planned
+     - ``reset_mid``
+     - passes
    * - S1
      - Edge build. Load L1 needs only beat 0 of line X and completes while
        beats 1 to 3 stall. Store S to bytes 48 to 63 of X commits, writes and
@@ -141,8 +141,8 @@ whether the covering test or run has passed.
        and takes beat 3 from before the write.
      - high
      - When a store completes, every read in flight becomes no-merge.
-     - test s1_store_nomerge
-     - planned
+     - ``store_nomerge``, ``unit_trk``
+     - passes
    * - S2
      - A 2 MB page that contains a 4 KB non-idempotent region is installed as
        4 KB translations in two sectored entries. Software changes the PTE
@@ -151,8 +151,8 @@ whether the covering test or run has passed.
      - high
      - 4 KB translations split from a superpage are invalidated by every
        fence with rs1 valid, subject to the ASID and global rules.
-     - test s2_split_superpage_fence
-     - planned
+     - ``unit_tlb`` (split superpage slots dropped by an address fence)
+     - passes
    * - S3
      - Edge build, 64-bit strided load with stride -16. Elements 0 to 3 at
        line offsets 48, 32, 16 and 0 form one request, and beat 1 returns
@@ -163,16 +163,16 @@ whether the covering test or run has passed.
      - The elements of one request never go back to an earlier beat. An
        element in an earlier beat than its predecessor starts a new request,
        which may merge onto the same read.
-     - test s3_backward_run
-     - planned
+     - planned with strided and indexed access
+     - not built
    * - S4
      - Whole-register ops ignore vl, so ``vs1r.v`` with vl = 0 and a resumed
        ``vl8re8.v`` with vstart = 64 and vl = 4 must still run in full.
      - high
      - The effective vl is NF x VLENB / EEW for whole-register ops and
        ceil(vl / 8) for mask ops, and vstart is counted against it.
-     - test s4_whole_evl
-     - planned
+     - ``whole_mask``
+     - passes
    * - S5
      - A server LMUL=8 op is 1 KB, so four ops fill a page and none crosses
        one. A prefetch sent only when the op continues into the next page is
@@ -182,16 +182,16 @@ whether the covering test or run has passed.
      - When a contiguous op first enters a page, the translation of the
        following page is prefetched whether or not the op reaches it. A
        fault from the prefetch is discarded.
-     - test s5_prefetch_stream (make perf)
-     - planned
+     - ``perf_stream_4k`` (``make perf``)
+     - passes
    * - S6
      - A separate end slot makes a misaligned 16-line op take 18 slots, which
        gives 88.9% of the port.
      - medium
      - The op's end rides on the replay slot of its last line. A separate end
        slot is used only when the op has no line request.
-     - test s6_misaligned_stream (make perf)
-     - planned
+     - ``perf_stream_misaligned`` (``make perf``)
+     - passes, 17 slots per misaligned 16-line op
 
 One sizing decision was recorded with the first review. The edge build's
 4-entry load queue cannot cover 90% of the port if an op holds its entry
