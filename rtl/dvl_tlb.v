@@ -251,128 +251,7 @@ module dvl_tlb #(
   localparam ATTR_NOLOAD = 1;
   localparam ATTR_NOSTORE = 2;
 
-  // signature bit of a physical line: the line number cut into SIG_IDX_W-bit
-  // chunks from bit 0, XORed together
-  function automatic [SIG_IDX_W-1:0] sig_fold;
-    input [LINE_W-1:0] line;
-    integer i;
-    begin
-      sig_fold = {SIG_IDX_W{1'b0}};
-      for (i = 0; i < LINE_W; i = i + 1) sig_fold[i%SIG_IDX_W] = sig_fold[i%SIG_IDX_W] ^ line[i];
-    end
-  endfunction
-
-  // folds of the line bits inside a page of each level
-  function automatic [FOLDS_W-1:0] page_folds;
-    input [38:6] va;
-    reg [LINE_W-1:0] line;
-    begin
-      line = {LINE_W{1'b0}};
-      line[5:0] = va[11:6];
-      page_folds[0+:SIG_IDX_W] = sig_fold(line);
-      line[14:0] = va[20:6];
-      page_folds[SIG_IDX_W+:SIG_IDX_W] = sig_fold(line);
-      line[23:0] = va[29:6];
-      page_folds[2*SIG_IDX_W+:SIG_IDX_W] = sig_fold(line);
-      line[32:0] = va[38:6];
-      page_folds[3*SIG_IDX_W+:SIG_IDX_W] = sig_fold(line);
-    end
-  endfunction
-
-  function automatic [VPN_W-1:0] level_mask;
-    input [1:0] level;
-    begin
-      level_mask = {VPN_W{1'b0}};
-      case (level)
-        2'd1: level_mask[8:0] = {9{1'b1}};
-        2'd2: level_mask[17:0] = {18{1'b1}};
-        2'd3: level_mask[26:0] = {27{1'b1}};
-        default: level_mask = {VPN_W{1'b0}};
-      endcase
-    end
-  endfunction
-
-  // the callers mask the vpn to at most 27 bits, below every ppn width
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [PPN_W-1:0] vpn_to_ppn;
-    input [VPN_W-1:0] vpn;
-    reg [WIDE_W-1:0] wide;
-    begin
-      wide = {WIDE_W{1'b0}};
-      wide[VPN_W-1:0] = vpn;
-      vpn_to_ppn = wide[PPN_W-1:0];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic noncanonical;
-    input [63:38] va;
-    input [3:0] mode;
-    begin
-      if (mode == `DVL_SATP_SV39) noncanonical = (va[63:38] != {26{1'b0}}) && (va[63:38] != {26{1'b1}});
-      else noncanonical = (va[63:47] != {17{1'b0}}) && (va[63:47] != {17{1'b1}});
-    end
-  endfunction
-
-  function automatic two_or_more;
-    input [TLB_WAYS+TLB_SP-1:0] hits;
-    integer i;
-    reg seen;
-    begin
-      seen = 1'b0;
-      two_or_more = 1'b0;
-      for (i = 0; i < TLB_WAYS + TLB_SP; i = i + 1) begin
-        two_or_more = two_or_more | (seen & hits[i]);
-        seen = seen | hits[i];
-      end
-    end
-  endfunction
-
-  function automatic load_perm_fault;
-    input [5:0] perm;
-    input [1:0] priv;
-    input sum;
-    input mxr;
-    begin
-      load_perm_fault = !(perm[PERM_R] || (perm[PERM_X] && mxr)) || !perm[PERM_A]
-          || (perm[PERM_U] && (priv == `DVL_PRIV_S) && !sum) || (!perm[PERM_U] && (priv == `DVL_PRIV_U));
-    end
-  endfunction
-
-  function automatic store_perm_fault;
-    input [5:0] perm;
-    input [1:0] priv;
-    input sum;
-    begin
-      store_perm_fault = !perm[PERM_R] || !perm[PERM_W] || !perm[PERM_A] || !perm[PERM_D]
-          || (perm[PERM_U] && (priv == `DVL_PRIV_S) && !sum) || (!perm[PERM_U] && (priv == `DVL_PRIV_U));
-    end
-  endfunction
-
-  function automatic ppn_beyond;
-    input [43:0] ppn;
-    begin
-      ppn_beyond = (({1'b0, ppn} >> PPN_W) != 45'd0);
-    end
-  endfunction
-
-  function automatic [WALK_W-1:0] first_one_walk;
-    input [NWALK-1:0] vector;
-    integer i;
-    begin
-      first_one_walk = {WALK_W{1'b0}};
-      for (i = NWALK - 1; i >= 0; i = i - 1) if (vector[i]) first_one_walk = i[WALK_W-1:0];
-    end
-  endfunction
-
-  function automatic killed_by_flush;
-    input [AGE_W-1:0] age;
-    input flush_valid;
-    input [AGE_W-1:0] flush_age;
-    begin
-      killed_by_flush = flush_valid && age_younger(age, flush_age);
-    end
-  endfunction
+  `include "dvl_tlb_func.vh"
 
   wire load_kill_new = ldreq_dead || killed_by_flush(ldreq_age, s_flush_valid, s_flush_age)
       || (cancel_valid && (cancel_age == ldreq_age));
@@ -404,6 +283,7 @@ module dvl_tlb #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [1:0] f1_level_reg;
   reg f1_inval_reg;
+  reg [VPN_W-1:0] f1_vpn_reg;
 
   wire sfence_fire;
   wire table_write;
@@ -426,11 +306,13 @@ module dvl_tlb #(
       f1_pte_reg <= m_ptw_rsp_pte;
       f1_level_reg <= m_ptw_rsp_level;
       f1_inval_reg <= walk_inval_reg[m_ptw_rsp_id] || walk_inval_event;
+      f1_vpn_reg <= walk_vpn_reg[m_ptw_rsp_id*VPN_W+:VPN_W];
     end
   end
 
   // fill formation
-  wire [VPN_W-1:0] f1_vpn = walk_vpn_reg[f1_id_reg*VPN_W+:VPN_W];
+  // the slot keeps its vpn until f1 frees it, so the copy taken with the response stays exact
+  wire [VPN_W-1:0] f1_vpn = f1_vpn_reg;
   wire [43:0] f1_ppn_full = f1_pte_reg[53:10];
   wire [VPN_W-1:0] f1_level_mask = level_mask(f1_level_reg);
   wire [PPN_W-1:0] f1_base_ppn = f1_ppn_full[PPN_W-1:0] & ~vpn_to_ppn(f1_level_mask);
@@ -452,7 +334,7 @@ module dvl_tlb #(
 
   // multi-hit and table flushes
   reg ld_flush_all;
-  reg st_flush_all;
+  wire st_flush_all;
   wire flush_all = ld_flush_all || st_flush_all || table_write;
   wire array_write = f1_ok || sfence_fire || flush_all;
 
@@ -583,64 +465,25 @@ module dvl_tlb #(
   reg l2_same_st_reg;
   reg [SQ_DEPTH-1:0] l2_older_reg;
 
-  // store pipeline registers
-  reg s1_valid_reg;
-  reg [AGE_W-1:0] s1_age_reg;
-  reg [SQ_W-1:0] s1_sq_reg;
-  reg s1_pass2_reg;
-  reg [`DVL_REQ_W-1:0] s1_kind_reg;
-  reg s1_last_reg;
-  reg [63:0] s1_vaddr_reg;
-  reg [63:0] s1_vend_reg;
-  reg [VL_W-1:0] s1_elem_reg;
-  reg [5:0] s1_ofs_reg;
-  reg [MAP_W-1:0] s1_map_reg;
-  reg [COUNT_W-1:0] s1_count_reg;
-
-  reg s2_valid_reg;
-  reg [AGE_W-1:0] s2_age_reg;
-  reg [SQ_W-1:0] s2_sq_reg;
-  reg s2_pass2_reg;
-  reg [`DVL_REQ_W-1:0] s2_kind_reg;
-  reg s2_last_reg;
-  reg [63:0] s2_vaddr_reg;
-  reg [63:0] s2_vend_reg;
-  reg [VL_W-1:0] s2_elem_reg;
-  reg [5:0] s2_ofs_reg;
-  reg [MAP_W-1:0] s2_map_reg;
-  reg [COUNT_W-1:0] s2_count_reg;
-  reg s2_wait_walk_reg;
-  reg [WALK_W-1:0] s2_walk_id_reg;
-  reg s2_wait_slot_reg;
-  reg s2_retry_reg;
-  reg s2_fault_reg;
-  reg s2_fault_page_reg;
-  reg s2_stale_reg;
-  reg [TLB_WAYS-1:0] s2_way_reg;
-  reg [TLB_SP-1:0] s2_sp_reg;
-  reg s2_hit_reg;
-  reg s2_multi_reg;
-  reg s2_noncanon_reg;
-  reg s2_bare_reg;
-  reg s2_bare_big_reg;
-  reg [2:0] s2_bare_attr_reg;
-  reg [SIG_IDX_W-1:0] s2_bare_sig_reg;
-  reg [FOLDS_W-1:0] s2_folds_reg;
-  reg [NWALK-1:0] s2_wmatch_reg;
-  reg s2_same_ld_reg;
-  reg s2_same_st_reg;
-
   // walk slots allocated last cycle, for requests whose t1 missed them
   reg ld_new_valid_reg;
   reg [WALK_W-1:0] ld_new_id_reg;
   reg st_new_valid_reg;
   reg [WALK_W-1:0] st_new_id_reg;
 
+  // store port outputs used by the shared t1, t2 and walk logic
+  // only the page number is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] st_t1_vaddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire s2_valid;
+  wire [VPN_W-1:0] s2_vpn;
+  wire [TLB_WAYS-1:0] s2_way;
+  wire [TLB_SP-1:0] s2_sp;
+  wire st_alloc_need;
+  wire st_busy;
+
   wire [VPN_W-1:0] l2_vpn = l2_vaddr_reg[47:12];
-  wire [VPN_W-1:0] s2_vpn = s2_vaddr_reg[47:12];
-  wire st_kill_now = killed_by_flush(s2_age_reg, s_flush_valid, s_flush_age);
-  wire st_retry_now = s2_valid_reg && s2_retry_reg && !st_kill_now;
-  wire [63:0] st_t1_vaddr = st_retry_now ? s2_vaddr_reg : s1_vaddr_reg;
   wire [VPN_W-1:0] l1_vpn = l1_vaddr_reg[47:12];
   wire [VPN_W-1:0] st_t1_vpn = st_t1_vaddr[47:12];
 
@@ -665,10 +508,6 @@ module dvl_tlb #(
   wire [TLB_SP-1:0] l1_sp_hit = lookup_sp_hit[0+:TLB_SP];
   wire l1_multi = two_or_more({l1_sp_hit, l1_way_hit});
   wire l1_hit = ((|l1_way_hit) || (|l1_sp_hit)) && !l1_multi;
-  wire [TLB_WAYS-1:0] st_t1_way_hit = lookup_way_hit[TLB_WAYS+:TLB_WAYS];
-  wire [TLB_SP-1:0] st_t1_sp_hit = lookup_sp_hit[TLB_SP+:TLB_SP];
-  wire st_t1_multi = two_or_more({st_t1_sp_hit, st_t1_way_hit});
-  wire st_t1_hit = ((|st_t1_way_hit) || (|st_t1_sp_hit)) && !st_t1_multi;
 
   reg [SQ_DEPTH-1:0] l1_older;
   integer q;
@@ -685,10 +524,10 @@ module dvl_tlb #(
       || (cancel_valid && (cancel_age == l2_age_reg));
   wire ld_prefetch = (l2_kind_reg == `DVL_REQ_PREFETCH);
 
-  assign read_set = {s2_vaddr_reg[SET_W+13:14], l2_vaddr_reg[SET_W+13:14]};
-  assign read_page = {s2_vaddr_reg[13:12], l2_vaddr_reg[13:12]};
-  assign read_way = {s2_way_reg, l2_way_reg};
-  assign read_sp = {s2_sp_reg, l2_sp_reg};
+  assign read_set = {s2_vpn[SET_W+1:2], l2_vaddr_reg[SET_W+13:14]};
+  assign read_page = {s2_vpn[1:0], l2_vaddr_reg[13:12]};
+  assign read_way = {s2_way, l2_way_reg};
+  assign read_sp = {s2_sp, l2_sp_reg};
 
   wire [PPN_W-1:0] ld_ppn = read_ppn[0+:PPN_W] | vpn_to_ppn(l2_vpn & level_mask(read_level[1:0]));
   wire [5:0] ld_perm = read_perm[5:0];
@@ -700,11 +539,13 @@ module dvl_tlb #(
 
   reg [SQ_DEPTH-1:0] ld_sig_tr;
   reg [SQ_DEPTH-1:0] ld_sig_bare;
+  integer sq;
 
   always @* begin
-    for (q = 0; q < SQ_DEPTH; q = q + 1) begin
-      ld_sig_tr[q] = l2_older_reg[q] && sq_sig_valid[q] && sq_sig[q*SIG_W+{{(32-SIG_IDX_W){1'b0}}, ld_sig_idx}];
-      ld_sig_bare[q] = l2_older_reg[q] && sq_sig_valid[q] && sq_sig[q*SIG_W+{{(32-SIG_IDX_W){1'b0}}, l2_bare_sig_reg}];
+    for (sq = 0; sq < SQ_DEPTH; sq = sq + 1) begin
+      ld_sig_tr[sq] = l2_older_reg[sq] && sq_sig_valid[sq] && sq_sig[sq*SIG_W+{{(32-SIG_IDX_W){1'b0}}, ld_sig_idx}];
+      ld_sig_bare[sq] = l2_older_reg[sq] && sq_sig_valid[sq]
+          && sq_sig[sq*SIG_W+{{(32-SIG_IDX_W){1'b0}}, l2_bare_sig_reg}];
     end
   end
 
@@ -713,12 +554,8 @@ module dvl_tlb #(
   wire [NWALK-1:0] st_new_vec = st_new_valid_reg ? ({{(NWALK - 1) {1'b0}}, 1'b1} << st_new_id_reg) : {NWALK{1'b0}};
   wire [NWALK-1:0] ld_join_vec = l2_wmatch_reg | ({NWALK{l2_same_ld_reg}} & ld_new_vec)
       | ({NWALK{l2_same_st_reg}} & st_new_vec);
-  wire [NWALK-1:0] st_join_vec = s2_wmatch_reg | ({NWALK{s2_same_ld_reg}} & ld_new_vec)
-      | ({NWALK{s2_same_st_reg}} & st_new_vec);
   wire [WALK_W-1:0] ld_join_id = first_one_walk(ld_join_vec);
-  wire [WALK_W-1:0] st_join_id = first_one_walk(st_join_vec);
   wire ld_join_ok = walk_busy_reg[ld_join_id] && !(f1_valid_reg && (f1_id_reg == ld_join_id));
-  wire st_join_ok = walk_busy_reg[st_join_id] && !(f1_valid_reg && (f1_id_reg == st_join_id));
 
   // free walk slots
   wire [NWALK-1:0] walk_free = ~walk_busy_reg;
@@ -728,7 +565,6 @@ module dvl_tlb #(
   wire same_vpn_t2 = (l2_vpn == s2_vpn);
 
   reg ld_alloc_need;
-  reg st_alloc_need;
   reg st_alloc;
   reg ld_alloc;
   reg [WALK_W-1:0] ld_alloc_id;
@@ -997,7 +833,7 @@ module dvl_tlb #(
       l2_folds_reg <= page_folds(l1_vaddr_reg[38:6]);
       l2_wmatch_reg <= l1_wmatch;
       l2_same_ld_reg <= l2_valid_reg && (l2_vpn == l1_vpn);
-      l2_same_st_reg <= s2_valid_reg && (s2_vpn == l1_vpn);
+      l2_same_st_reg <= s2_valid && (s2_vpn == l1_vpn);
       l2_older_reg <= l1_older;
     end else if (ld_eval) begin
       l2_valid_reg <= 1'b0;
@@ -1055,291 +891,103 @@ module dvl_tlb #(
   assign ld_fault_valid = ld_fault_valid_reg;
   assign ld_fault_age = ld_fault_age_reg;
 
-  // store t2 conditions
-  reg sp_valid_reg;
-  wire st_blocked = s2_wait_walk_reg || s2_wait_slot_reg || s2_retry_reg;
-  wire st_out_stall = s2_pass2_reg && sp_valid_reg && !sp_ready;
-  wire st_translate = ((s2_kind_reg == `DVL_REQ_LINE) || (s2_kind_reg == `DVL_REQ_PREFETCH)) && !s2_fault_reg
-      && !s2_bare_reg && !s2_noncanon_reg;
-  wire st_bare_line = (s2_kind_reg == `DVL_REQ_LINE) && !s2_fault_reg && s2_bare_reg;
-  wire st_need_walk = (st_translate && (s2_stale_reg || !s2_hit_reg)) || (st_bare_line && s2_stale_reg);
-  wire st_active = s2_valid_reg && !st_blocked && !st_kill_now;
-  wire st_emit = st_active && !st_need_walk && !st_out_stall;
-  wire st_miss = st_active && st_need_walk;
-  wire s2_finish = s2_valid_reg && (st_kill_now || st_emit);
-
-  wire [PPN_W-1:0] st_ppn = read_ppn[PPN_W+:PPN_W] | vpn_to_ppn(s2_vpn & level_mask(read_level[3:2]));
-  wire [5:0] st_perm = read_perm[11:6];
-  wire st_perm_fault = store_perm_fault(st_perm, csr_priv, csr_sum);
-  wire [2:0] st_attr = read_attr[5:3];
-  wire [SIG_IDX_W-1:0] st_sig_tr = read_sig[SIG_IDX_W+:SIG_IDX_W] ^ s2_folds_reg[read_level[3:2]*SIG_IDX_W+:SIG_IDX_W];
-
-  // store t2 result
-  reg st_fault;
-  reg [`DVL_CAUSE_W-1:0] st_cause;
-  reg [`DVL_FILL_W-1:0] st_fill;
-  reg [LINE_W-1:0] st_line;
-  reg st_ni;
-  reg [SIG_IDX_W-1:0] st_sig_idx;
-
-  always @* begin
-    st_fault = 1'b0;
-    st_cause = {`DVL_CAUSE_W{1'b0}};
-    st_fill = `DVL_FILL_LIVE;
-    st_line = {st_ppn, s2_vaddr_reg[11:6]};
-    st_ni = 1'b0;
-    st_sig_idx = {SIG_IDX_W{1'b0}};
-    if (s2_kind_reg == `DVL_REQ_MISALIGN) begin
-      st_fault = 1'b1;
-      st_cause = `DVL_CAUSE_ST_MISALIGN;
-    end else if (s2_kind_reg == `DVL_REQ_END) begin
-      st_fill = `DVL_FILL_END;
-    end else if (s2_fault_reg) begin
-      st_fault = 1'b1;
-      st_cause = s2_fault_page_reg ? `DVL_CAUSE_ST_PAGE : `DVL_CAUSE_ST_ACCESS;
-    end else if (s2_bare_reg) begin
-      st_line = s2_vaddr_reg[PA_W-1:6];
-      if (s2_bare_big_reg || s2_bare_attr_reg[ATTR_NOSTORE]) begin
-        st_fault = 1'b1;
-        st_cause = `DVL_CAUSE_ST_ACCESS;
-      end else begin
-        st_ni = s2_bare_attr_reg[ATTR_NI];
-        st_sig_idx = s2_bare_sig_reg;
-      end
-    end else if (s2_noncanon_reg) begin
-      st_fault = 1'b1;
-      st_cause = `DVL_CAUSE_ST_PAGE;
-    end else if (st_perm_fault) begin
-      st_fault = 1'b1;
-      st_cause = `DVL_CAUSE_ST_PAGE;
-    end else if (read_big[1] || st_attr[ATTR_NOSTORE]) begin
-      st_fault = 1'b1;
-      st_cause = `DVL_CAUSE_ST_ACCESS;
-    end else begin
-      st_ni = st_attr[ATTR_NI];
-      st_sig_idx = st_sig_tr;
-    end
-    if (st_fault) st_fill = `DVL_FILL_FAULT;
-  end
-
-  // store miss handling
-  reg st_join;
-  reg st_replay;
-  reg st_wait_slot;
-
-  always @* begin
-    st_alloc_need = 1'b0;
-    st_join = 1'b0;
-    st_replay = 1'b0;
-    st_wait_slot = 1'b0;
-    st_flush_all = 1'b0;
-    if (st_miss) begin
-      if (s2_stale_reg) begin
-        st_replay = 1'b1;
-      end else if (st_join_vec != {NWALK{1'b0}}) begin
-        st_flush_all = s2_multi_reg;
-        st_join = st_join_ok;
-        st_replay = !st_join_ok;
-      end else begin
-        st_flush_all = s2_multi_reg;
-        st_alloc_need = 1'b1;
-        st_wait_slot = !(|walk_free) && !f1_valid_reg;
-        st_replay = !(|walk_free) && f1_valid_reg;
-      end
-    end
-  end
-
-  // store t1 and t2 registers
-  wire s1_advance = s1_valid_reg && (!s2_valid_reg || s2_finish);
-  assign streq_ready = !rst && (!s1_valid_reg || s1_advance);
-  wire st_take = streq_valid && streq_ready;
-  wire st_event = f1_valid_reg && s2_wait_walk_reg && (f1_id_reg == s2_walk_id_reg);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      s1_valid_reg <= 1'b0;
-    end else if (st_take) begin
-      s1_valid_reg <= !killed_by_flush(streq_age, s_flush_valid, s_flush_age);
-      s1_age_reg <= streq_age;
-      s1_sq_reg <= streq_sq;
-      s1_pass2_reg <= streq_pass2;
-      s1_kind_reg <= streq_kind;
-      s1_last_reg <= streq_last;
-      s1_vaddr_reg <= streq_vaddr;
-      s1_vend_reg <= streq_vend;
-      s1_elem_reg <= streq_elem;
-      s1_ofs_reg <= streq_ofs;
-      s1_map_reg <= streq_map;
-      s1_count_reg <= streq_count;
-    end else if (s1_advance || killed_by_flush(s1_age_reg, s_flush_valid, s_flush_age)) begin
-      s1_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      s2_valid_reg <= 1'b0;
-      s2_wait_walk_reg <= 1'b0;
-      s2_wait_slot_reg <= 1'b0;
-      s2_retry_reg <= 1'b0;
-    end else if (s1_advance) begin
-      s2_valid_reg <= !killed_by_flush(s1_age_reg, s_flush_valid, s_flush_age);
-      s2_age_reg <= s1_age_reg;
-      s2_sq_reg <= s1_sq_reg;
-      s2_pass2_reg <= s1_pass2_reg;
-      s2_kind_reg <= s1_kind_reg;
-      s2_last_reg <= s1_last_reg;
-      s2_vaddr_reg <= s1_vaddr_reg;
-      s2_vend_reg <= s1_vend_reg;
-      s2_elem_reg <= s1_elem_reg;
-      s2_ofs_reg <= s1_ofs_reg;
-      s2_map_reg <= s1_map_reg;
-      s2_count_reg <= s1_count_reg;
-      s2_wait_walk_reg <= 1'b0;
-      s2_wait_slot_reg <= 1'b0;
-      s2_retry_reg <= 1'b0;
-      s2_fault_reg <= 1'b0;
-      s2_fault_page_reg <= 1'b0;
-    end else if (s2_finish) begin
-      s2_valid_reg <= 1'b0;
-      s2_wait_walk_reg <= 1'b0;
-      s2_wait_slot_reg <= 1'b0;
-      s2_retry_reg <= 1'b0;
-    end else if (s2_valid_reg) begin
-      if (s2_retry_reg) s2_retry_reg <= 1'b0;
-      if (st_event) begin
-        s2_wait_walk_reg <= 1'b0;
-        if (f1_fault) begin
-          s2_fault_reg <= 1'b1;
-          s2_fault_page_reg <= f1_fault_page;
-        end else begin
-          s2_retry_reg <= 1'b1;
-        end
-      end
-      if (s2_wait_slot_reg && f1_valid_reg) begin
-        s2_wait_slot_reg <= 1'b0;
-        s2_retry_reg <= 1'b1;
-      end
-      if (st_replay) s2_retry_reg <= 1'b1;
-      if (st_join) begin
-        s2_wait_walk_reg <= 1'b1;
-        s2_walk_id_reg <= st_join_id;
-      end
-      if (st_alloc) begin
-        s2_wait_walk_reg <= 1'b1;
-        s2_walk_id_reg <= free_first;
-      end
-      if (st_wait_slot) s2_wait_slot_reg <= 1'b1;
-    end
-  end
-
-  // store t1 results, captured on entry to t2 and on a retry
-  wire st_capture = s1_advance || st_retry_now;
-
-  always @(posedge clk) begin
-    if (st_capture) begin
-      s2_stale_reg <= array_write;
-      s2_way_reg <= st_t1_way_hit;
-      s2_sp_reg <= st_t1_sp_hit;
-      s2_hit_reg <= st_t1_hit;
-      s2_multi_reg <= st_t1_multi;
-      s2_noncanon_reg <= noncanonical(st_t1_vaddr[63:38], csr_satp_mode);
-      s2_bare_reg <= bare_mode;
-      s2_bare_big_reg <= (st_t1_vaddr >> PA_W) != 64'd0;
-      s2_bare_attr_reg <= direct_attr[5:3];
-      s2_bare_sig_reg <= sig_fold(st_t1_vaddr[PA_W-1:6]);
-      s2_folds_reg <= page_folds(st_t1_vaddr[38:6]);
-      s2_wmatch_reg <= st_t1_wmatch;
-      s2_same_ld_reg <= l2_valid_reg && (l2_vpn == st_t1_vpn);
-      s2_same_st_reg <= s2_valid_reg && !st_retry_now && (s2_vpn == st_t1_vpn);
-    end else if (s2_valid_reg) begin
-      s2_stale_reg <= s2_stale_reg || array_write;
-      s2_same_ld_reg <= 1'b0;
-      s2_same_st_reg <= 1'b0;
-    end
-  end
-
-  // store outputs
-  reg p1_valid_reg;
-  reg [SQ_W-1:0] p1_sq_reg;
-  reg p1_last_reg;
-  reg p1_fault_reg;
-  reg [`DVL_CAUSE_W-1:0] p1_cause_reg;
-  reg [VL_W-1:0] p1_elem_reg;
-  reg [63:0] p1_va_lo_reg;
-  reg [63:0] p1_va_hi_reg;
-  reg [SIG_IDX_W-1:0] p1_sig_idx_reg;
-
-  reg [AGE_W-1:0] sp_age_reg;
-  reg [`DVL_FILL_W-1:0] sp_fill_reg;
-  reg [`DVL_CAUSE_W-1:0] sp_cause_reg;
-  reg [LINE_W-1:0] sp_line_reg;
-  reg sp_ni_reg;
-  reg sp_last_reg;
-  reg [VL_W-1:0] sp_elem_reg;
-  reg [5:0] sp_ofs_reg;
-  reg [MAP_W-1:0] sp_map_reg;
-  reg [COUNT_W-1:0] sp_count_reg;
-  reg [63:0] sp_vaddr_reg;
-  wire sp_kill = killed_by_flush(sp_age_reg, s_flush_valid, s_flush_age);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      p1_valid_reg <= 1'b0;
-      sp_valid_reg <= 1'b0;
-    end else begin
-      p1_valid_reg <= st_emit && !s2_pass2_reg;
-      if (st_emit && !s2_pass2_reg) begin
-        p1_sq_reg <= s2_sq_reg;
-        p1_last_reg <= s2_last_reg;
-        p1_fault_reg <= st_fault;
-        p1_cause_reg <= st_cause;
-        p1_elem_reg <= s2_elem_reg;
-        p1_va_lo_reg <= s2_vaddr_reg;
-        p1_va_hi_reg <= s2_vend_reg;
-        p1_sig_idx_reg <= st_sig_idx;
-      end
-      if (st_emit && s2_pass2_reg) begin
-        sp_valid_reg <= 1'b1;
-        sp_age_reg <= s2_age_reg;
-        sp_fill_reg <= st_fill;
-        sp_cause_reg <= st_cause;
-        sp_line_reg <= st_line;
-        sp_ni_reg <= st_ni;
-        sp_last_reg <= s2_last_reg;
-        sp_elem_reg <= s2_elem_reg;
-        sp_ofs_reg <= s2_ofs_reg;
-        sp_map_reg <= s2_map_reg;
-        sp_count_reg <= s2_count_reg;
-        sp_vaddr_reg <= s2_vaddr_reg;
-      end else if (sp_valid_reg && (sp_ready || sp_kill)) begin
-        sp_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  assign p1_valid = p1_valid_reg;
-  assign p1_sq = p1_sq_reg;
-  assign p1_last = p1_last_reg;
-  assign p1_fault = p1_fault_reg;
-  assign p1_cause = p1_cause_reg;
-  assign p1_elem = p1_elem_reg;
-  assign p1_tval = p1_va_lo_reg;
-  assign p1_va_lo = p1_va_lo_reg;
-  assign p1_va_hi = p1_va_hi_reg;
-  assign p1_sig_idx = p1_sig_idx_reg;
-  assign sp_valid = sp_valid_reg;
-  assign sp_age = sp_age_reg;
-  assign sp_fill = sp_fill_reg;
-  assign sp_cause = sp_cause_reg;
-  assign sp_line = sp_line_reg;
-  assign sp_ni = sp_ni_reg;
-  assign sp_last = sp_last_reg;
-  assign sp_elem = sp_elem_reg;
-  assign sp_ofs = sp_ofs_reg;
-  assign sp_map = sp_map_reg;
-  assign sp_count = sp_count_reg;
-  assign sp_vaddr = sp_vaddr_reg;
+  // store port
+  dvl_tlb_st #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_st (
+      .clk(clk),
+      .rst(rst),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_age(s_flush_age),
+      .streq_valid(streq_valid),
+      .streq_ready(streq_ready),
+      .streq_age(streq_age),
+      .streq_sq(streq_sq),
+      .streq_pass2(streq_pass2),
+      .streq_kind(streq_kind),
+      .streq_last(streq_last),
+      .streq_vaddr(streq_vaddr),
+      .streq_vend(streq_vend),
+      .streq_elem(streq_elem),
+      .streq_ofs(streq_ofs),
+      .streq_map(streq_map),
+      .streq_count(streq_count),
+      .p1_valid(p1_valid),
+      .p1_sq(p1_sq),
+      .p1_last(p1_last),
+      .p1_fault(p1_fault),
+      .p1_cause(p1_cause),
+      .p1_elem(p1_elem),
+      .p1_tval(p1_tval),
+      .p1_va_lo(p1_va_lo),
+      .p1_va_hi(p1_va_hi),
+      .p1_sig_idx(p1_sig_idx),
+      .sp_valid(sp_valid),
+      .sp_ready(sp_ready),
+      .sp_age(sp_age),
+      .sp_fill(sp_fill),
+      .sp_cause(sp_cause),
+      .sp_line(sp_line),
+      .sp_ni(sp_ni),
+      .sp_last(sp_last),
+      .sp_elem(sp_elem),
+      .sp_ofs(sp_ofs),
+      .sp_map(sp_map),
+      .sp_count(sp_count),
+      .sp_vaddr(sp_vaddr),
+      .csr_satp_mode(csr_satp_mode),
+      .csr_priv(csr_priv),
+      .csr_sum(csr_sum),
+      .bare_mode(bare_mode),
+      .st_t1_vaddr(st_t1_vaddr),
+      .st_t1_way_hit(lookup_way_hit[TLB_WAYS+:TLB_WAYS]),
+      .st_t1_sp_hit(lookup_sp_hit[TLB_SP+:TLB_SP]),
+      .st_t1_wmatch(st_t1_wmatch),
+      .direct_attr(direct_attr[5:3]),
+      .array_write(array_write),
+      .s2_valid(s2_valid),
+      .s2_vpn(s2_vpn),
+      .s2_way(s2_way),
+      .s2_sp(s2_sp),
+      .read_ppn(read_ppn[PPN_W+:PPN_W]),
+      .read_perm(read_perm[11:6]),
+      .read_attr(read_attr[5:3]),
+      .read_sig(read_sig[SIG_IDX_W+:SIG_IDX_W]),
+      .read_big(read_big[1]),
+      .read_level(read_level[3:2]),
+      .ld_t2_valid(l2_valid_reg),
+      .ld_t2_vpn(l2_vpn),
+      .walk_busy(walk_busy_reg),
+      .walk_free_any(|walk_free),
+      .free_first(free_first),
+      .ld_new_vec(ld_new_vec),
+      .st_new_vec(st_new_vec),
+      .f1_valid(f1_valid_reg),
+      .f1_id(f1_id_reg),
+      .f1_fault(f1_fault),
+      .f1_fault_page(f1_fault_page),
+      .st_alloc(st_alloc),
+      .st_alloc_need(st_alloc_need),
+      .st_flush_all(st_flush_all),
+      .busy(st_busy)
+  );
 
   // walk slot state
   reg req_hold_reg;
@@ -1398,8 +1046,8 @@ module dvl_tlb #(
     if (ld_alloc) walk_vpn_reg[ld_alloc_id*VPN_W+:VPN_W] <= l2_vpn;
   end
 
-  assign idle = !l1_valid_reg && !l2_valid_reg && !park_busy && !s1_valid_reg && !s2_valid_reg
-      && !tk_valid_reg && !sp_valid_reg && !p1_valid_reg && !ld_fault_valid_reg && !f1_valid_reg
+  assign idle = !l1_valid_reg && !l2_valid_reg && !park_busy && !st_busy
+      && !tk_valid_reg && !ld_fault_valid_reg && !f1_valid_reg
       && (walk_busy_reg == {NWALK{1'b0}});
 
 endmodule

@@ -103,19 +103,37 @@ module dvl_tlb_array #(
     end
   endfunction
 
-  // lookups
-  genvar port, way, sp;
+  // lookups, the set picked per way before the tag compare
+  genvar port, way, sp, set_index, entry, page;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_lookup
       wire [VPN_W-1:0] vpn = lookup_vpn[port*VPN_W+:VPN_W];
       wire [SET_W-1:0] set = vpn[SET_W+1:2];
       wire [TAG_W-1:0] tag = vpn[VPN_W-1:SET_W+2];
-      wire [31:0] page = {30'd0, vpn[1:0]};
+      wire [TLB_SETS-1:0] set_hot = {{(TLB_SETS - 1) {1'b0}}, 1'b1} << set;
+      wire [3:0] page_hot = 4'd1 << vpn[1:0];
       for (way = 0; way < TLB_WAYS; way = way + 1) begin : g_way
-        wire [31:0] entry = set * TLB_WAYS + way;
-        assign lookup_way_hit[port*TLB_WAYS+way] = (tag_reg[entry*TAG_W+:TAG_W] == tag)
-            && slot_valid_reg[entry*4+page]
-            && (global_reg[entry] || (asid_reg[entry*ASID_W+:ASID_W] == lookup_asid));
+        reg [TAG_W-1:0] way_tag;
+        reg [ASID_W-1:0] way_asid;
+        reg way_global;
+        reg [3:0] way_valid;
+        integer ls;
+        always @* begin
+          way_tag = {TAG_W{1'b0}};
+          way_asid = {ASID_W{1'b0}};
+          way_global = 1'b0;
+          way_valid = 4'd0;
+          for (ls = 0; ls < TLB_SETS; ls = ls + 1) begin
+            if (set_hot[ls]) begin
+              way_tag = way_tag | tag_reg[(ls*TLB_WAYS+way)*TAG_W+:TAG_W];
+              way_asid = way_asid | asid_reg[(ls*TLB_WAYS+way)*ASID_W+:ASID_W];
+              way_global = way_global | global_reg[ls*TLB_WAYS+way];
+              way_valid = way_valid | slot_valid_reg[(ls*TLB_WAYS+way)*4+:4];
+            end
+          end
+        end
+        assign lookup_way_hit[port*TLB_WAYS+way] = (way_tag == tag) && ((way_valid & page_hot) != 4'd0)
+            && (way_global || (way_asid == lookup_asid));
       end
       for (sp = 0; sp < TLB_SP; sp = sp + 1) begin : g_sp
         assign lookup_sp_hit[port*TLB_SP+sp] = sp_valid_reg[sp]
@@ -125,20 +143,25 @@ module dvl_tlb_array #(
     end
   endgenerate
 
-  // t2 reads, one-hot selects
+  // t2 reads, and-or over a one-hot slot select
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_read
       wire [SET_W-1:0] set = read_set[port*SET_W+:SET_W];
-      wire [31:0] page = {30'd0, read_page[port*2+:2]};
+      wire [TLB_SETS-1:0] set_hot = {{(TLB_SETS - 1) {1'b0}}, 1'b1} << set;
+      wire [3:0] page_hot = 4'd1 << read_page[port*2+:2];
+      wire [SLOTS-1:0] slot_hot;
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_hot
+        assign slot_hot[entry*4+:4] = page_hot
+            & {4{set_hot[entry/TLB_WAYS] && read_way[port*TLB_WAYS+entry%TLB_WAYS]}};
+      end
       reg [PPN_W-1:0] ppn;
       reg [PERM_W-1:0] perm;
       reg [ATTR_W-1:0] attr;
       reg [SIG_IDX_W-1:0] sig;
       reg big;
       reg [1:0] level;
-      integer w;
+      integer i;
       integer s;
-      integer slot;
       always @* begin
         ppn = {PPN_W{1'b0}};
         perm = {PERM_W{1'b0}};
@@ -146,14 +169,13 @@ module dvl_tlb_array #(
         sig = {SIG_IDX_W{1'b0}};
         big = 1'b0;
         level = 2'd0;
-        for (w = 0; w < TLB_WAYS; w = w + 1) begin
-          slot = (set * TLB_WAYS + w) * 4 + page;
-          if (read_way[port*TLB_WAYS+w]) begin
-            ppn = ppn | slot_ppn_reg[slot*PPN_W+:PPN_W];
-            perm = perm | slot_perm_reg[slot*PERM_W+:PERM_W];
-            attr = attr | slot_attr_reg[slot*ATTR_W+:ATTR_W];
-            sig = sig | slot_sig_reg[slot*SIG_IDX_W+:SIG_IDX_W];
-            big = big | slot_big_reg[slot];
+        for (i = 0; i < SLOTS; i = i + 1) begin
+          if (slot_hot[i]) begin
+            ppn = ppn | slot_ppn_reg[i*PPN_W+:PPN_W];
+            perm = perm | slot_perm_reg[i*PERM_W+:PERM_W];
+            attr = attr | slot_attr_reg[i*ATTR_W+:ATTR_W];
+            sig = sig | slot_sig_reg[i*SIG_IDX_W+:SIG_IDX_W];
+            big = big | slot_big_reg[i];
           end
         end
         for (s = 0; s < TLB_SP; s = s + 1) begin
@@ -179,30 +201,52 @@ module dvl_tlb_array #(
   // fill target in the sectored array
   wire [SET_W-1:0] fill_set = fill_vpn[SET_W+1:2];
   wire [TAG_W-1:0] fill_tag = fill_vpn[VPN_W-1:SET_W+2];
-  wire [31:0] fill_page = {30'd0, fill_vpn[1:0]};
+  wire [TLB_SETS-1:0] fill_set_hot = {{(TLB_SETS - 1) {1'b0}}, 1'b1} << fill_set;
+  wire [3:0] fill_page_hot = 4'd1 << fill_vpn[1:0];
   wire fill_small = fill_valid && ((fill_level == 2'd0) || fill_split);
   wire fill_super = fill_valid && !fill_small;
+
+  reg [TLB_WAYS*TAG_W-1:0] fill_set_tag;
+  reg [TLB_WAYS*ASID_W-1:0] fill_set_asid;
+  reg [TLB_WAYS-1:0] fill_set_global;
+  reg [TLB_WAYS*4-1:0] fill_set_valid;
+  reg [WAY_W-1:0] fill_set_victim;
+  integer fsel;
+
+  always @* begin
+    fill_set_tag = {TLB_WAYS * TAG_W{1'b0}};
+    fill_set_asid = {TLB_WAYS * ASID_W{1'b0}};
+    fill_set_global = {TLB_WAYS{1'b0}};
+    fill_set_valid = {TLB_WAYS * 4{1'b0}};
+    fill_set_victim = {WAY_W{1'b0}};
+    for (fsel = 0; fsel < TLB_SETS; fsel = fsel + 1) begin
+      if (fill_set_hot[fsel]) begin
+        fill_set_tag = fill_set_tag | tag_reg[fsel*TLB_WAYS*TAG_W+:TLB_WAYS*TAG_W];
+        fill_set_asid = fill_set_asid | asid_reg[fsel*TLB_WAYS*ASID_W+:TLB_WAYS*ASID_W];
+        fill_set_global = fill_set_global | global_reg[fsel*TLB_WAYS+:TLB_WAYS];
+        fill_set_valid = fill_set_valid | slot_valid_reg[fsel*TLB_WAYS*4+:TLB_WAYS*4];
+        fill_set_victim = fill_set_victim | victim_reg[fsel*WAY_W+:WAY_W];
+      end
+    end
+  end
 
   reg [TLB_WAYS-1:0] way_conflict;
   reg [TLB_WAYS-1:0] way_same;
   reg [TLB_WAYS-1:0] way_empty;
   reg [WAY_W-1:0] fill_way;
-  wire [31:0] fill_way_index = {{(32 - WAY_W) {1'b0}}, fill_way};
   reg fill_merge;
   reg fill_advance;
   integer fw;
-  integer fe;
 
   always @* begin
     for (fw = 0; fw < TLB_WAYS; fw = fw + 1) begin
-      fe = fill_set * TLB_WAYS + fw;
-      way_empty[fw] = (slot_valid_reg[fe*4+:4] == 4'd0);
-      way_conflict[fw] = !way_empty[fw] && (tag_reg[fe*TAG_W+:TAG_W] == fill_tag)
-          && (global_reg[fe] || fill_global || (asid_reg[fe*ASID_W+:ASID_W] == fill_asid));
-      way_same[fw] = way_conflict[fw] && (global_reg[fe] == fill_global)
-          && (fill_global || (asid_reg[fe*ASID_W+:ASID_W] == fill_asid));
+      way_empty[fw] = (fill_set_valid[fw*4+:4] == 4'd0);
+      way_conflict[fw] = !way_empty[fw] && (fill_set_tag[fw*TAG_W+:TAG_W] == fill_tag)
+          && (fill_set_global[fw] || fill_global || (fill_set_asid[fw*ASID_W+:ASID_W] == fill_asid));
+      way_same[fw] = way_conflict[fw] && (fill_set_global[fw] == fill_global)
+          && (fill_global || (fill_set_asid[fw*ASID_W+:ASID_W] == fill_asid));
     end
-    fill_way = victim_reg[fill_set*WAY_W+:WAY_W];
+    fill_way = fill_set_victim;
     fill_merge = 1'b0;
     fill_advance = 1'b1;
     for (fw = TLB_WAYS - 1; fw >= 0; fw = fw - 1) begin
@@ -224,6 +268,8 @@ module dvl_tlb_array #(
       end
     end
   end
+
+  wire [TLB_WAYS-1:0] fill_way_hot = {{(TLB_WAYS - 1) {1'b0}}, 1'b1} << fill_way;
 
   // fill target in the superpage array
   reg [TLB_SP-1:0] sp_overlap;
@@ -265,6 +311,7 @@ module dvl_tlb_array #(
   reg asid_ok;
   integer ge;
   integer gp;
+  integer gs;
 
   always @* begin
     for (ge = 0; ge < ENTRIES; ge = ge + 1) begin
@@ -275,75 +322,94 @@ module dvl_tlb_array #(
                 && (gp == sfence_page)));
       end
     end
-    for (fs = 0; fs < TLB_SP; fs = fs + 1) begin
-      sp_fence[fs] = sfence_valid
-          && (!sfence_rs2_valid || (!sp_global_reg[fs] && (sp_asid_reg[fs*ASID_W+:ASID_W] == sfence_asid)))
-          && (!sfence_rs1_valid || covers(sp_vpn_reg[fs*VPN_W+:VPN_W], sfence_vpn, sp_level_reg[fs*2+:2]));
+    for (gs = 0; gs < TLB_SP; gs = gs + 1) begin
+      sp_fence[gs] = sfence_valid
+          && (!sfence_rs2_valid || (!sp_global_reg[gs] && (sp_asid_reg[gs*ASID_W+:ASID_W] == sfence_asid)))
+          && (!sfence_rs1_valid || covers(sp_vpn_reg[gs*VPN_W+:VPN_W], sfence_vpn, sp_level_reg[gs*2+:2]));
     end
   end
 
-  // valid bits
-  reg [SLOTS-1:0] slot_valid_next;
+  // valid bits and victims, per entry
   reg [TLB_SP-1:0] sp_valid_next;
-  integer ve;
 
   always @* begin
-    slot_valid_next = slot_valid_reg & ~slot_fence;
     sp_valid_next = sp_valid_reg & ~sp_fence;
-    for (ve = 0; ve < TLB_WAYS; ve = ve + 1) begin
-      if (fill_small && way_conflict[ve]) slot_valid_next[(fill_set*TLB_WAYS+ve)*4+:4] = 4'd0;
-    end
-    if (fill_small) begin
-      if (fill_merge) slot_valid_next[(fill_set*TLB_WAYS+fill_way_index)*4+:4] =
-          slot_valid_reg[(fill_set*TLB_WAYS+fill_way_index)*4+:4];
-      else slot_valid_next[(fill_set*TLB_WAYS+fill_way_index)*4+:4] = 4'd0;
-      slot_valid_next[(fill_set*TLB_WAYS+fill_way_index)*4+fill_page] = 1'b1;
-      sp_valid_next = sp_valid_next & ~sp_shadow;
-    end
+    if (fill_small) sp_valid_next = sp_valid_next & ~sp_shadow;
     if (fill_super) begin
       sp_valid_next = sp_valid_next & ~sp_overlap;
       sp_valid_next[fill_sp] = 1'b1;
     end
-    if (flush_all) begin
-      slot_valid_next = {SLOTS{1'b0}};
-      sp_valid_next = {TLB_SP{1'b0}};
-    end
+    if (flush_all) sp_valid_next = {TLB_SP{1'b0}};
   end
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+      wire in_set = fill_small && fill_set_hot[entry/TLB_WAYS];
+      wire write = in_set && fill_way_hot[entry%TLB_WAYS];
+      wire clear = in_set && way_conflict[entry%TLB_WAYS];
+      reg [3:0] valid_next;
+
+      always @* begin
+        valid_next = slot_valid_reg[entry*4+:4] & ~slot_fence[entry*4+:4];
+        if (clear) valid_next = 4'd0;
+        if (write) valid_next = (fill_merge ? slot_valid_reg[entry*4+:4] : 4'd0) | fill_page_hot;
+        if (flush_all) valid_next = 4'd0;
+      end
+
+      always @(posedge clk) begin
+        if (rst) slot_valid_reg[entry*4+:4] <= 4'd0;
+        else slot_valid_reg[entry*4+:4] <= valid_next;
+      end
+
+      // entry payloads, no reset
+      always @(posedge clk) begin
+        if (write) begin
+          tag_reg[entry*TAG_W+:TAG_W] <= fill_tag;
+          asid_reg[entry*ASID_W+:ASID_W] <= fill_asid;
+          global_reg[entry] <= fill_global;
+        end
+      end
+
+      for (page = 0; page < 4; page = page + 1) begin : g_page
+        localparam SLOT = entry * 4 + page;
+        always @(posedge clk) begin
+          if (write && fill_page_hot[page]) begin
+            slot_ppn_reg[SLOT*PPN_W+:PPN_W] <= fill_ppn;
+            slot_perm_reg[SLOT*PERM_W+:PERM_W] <= fill_perm;
+            slot_attr_reg[SLOT*ATTR_W+:ATTR_W] <= fill_attr;
+            slot_sig_reg[SLOT*SIG_IDX_W+:SIG_IDX_W] <= fill_sig;
+            slot_big_reg[SLOT] <= fill_big;
+            slot_split_reg[SLOT] <= fill_split;
+          end
+        end
+      end
+    end
+
+    for (set_index = 0; set_index < TLB_SETS; set_index = set_index + 1) begin : g_victim
+      always @(posedge clk) begin
+        if (rst) begin
+          victim_reg[set_index*WAY_W+:WAY_W] <= {WAY_W{1'b0}};
+        end else if (fill_small && fill_advance && !flush_all && fill_set_hot[set_index]) begin
+          victim_reg[set_index*WAY_W+:WAY_W] <= (fill_way == LAST_WAY) ? {WAY_W{1'b0}} : fill_way + 1'b1;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
-      slot_valid_reg <= {SLOTS{1'b0}};
       sp_valid_reg <= {TLB_SP{1'b0}};
-      victim_reg <= {TLB_SETS * WAY_W{1'b0}};
       sp_victim_reg <= {SP_W{1'b0}};
     end else begin
-      slot_valid_reg <= slot_valid_next;
       sp_valid_reg <= sp_valid_next;
-      if (fill_small && fill_advance && !flush_all) begin
-        victim_reg[fill_set*WAY_W+:WAY_W] <= (fill_way == LAST_WAY) ? {WAY_W{1'b0}} : fill_way + 1'b1;
-      end
       if (fill_super && fill_sp_advance && !flush_all) begin
         sp_victim_reg <= (fill_sp == LAST_SP) ? {SP_W{1'b0}} : fill_sp + 1'b1;
       end
     end
   end
 
-  // entry payloads, no reset
-  wire [31:0] fill_entry = fill_set * TLB_WAYS + fill_way_index;
-  wire [31:0] fill_slot = fill_entry * 4 + fill_page;
-
+  // superpage payloads, no reset
   always @(posedge clk) begin
-    if (fill_small) begin
-      tag_reg[fill_entry*TAG_W+:TAG_W] <= fill_tag;
-      asid_reg[fill_entry*ASID_W+:ASID_W] <= fill_asid;
-      global_reg[fill_entry] <= fill_global;
-      slot_ppn_reg[fill_slot*PPN_W+:PPN_W] <= fill_ppn;
-      slot_perm_reg[fill_slot*PERM_W+:PERM_W] <= fill_perm;
-      slot_attr_reg[fill_slot*ATTR_W+:ATTR_W] <= fill_attr;
-      slot_sig_reg[fill_slot*SIG_IDX_W+:SIG_IDX_W] <= fill_sig;
-      slot_big_reg[fill_slot] <= fill_big;
-      slot_split_reg[fill_slot] <= fill_split;
-    end
     if (fill_super) begin
       sp_vpn_reg[fill_sp*VPN_W+:VPN_W] <= fill_vpn;
       sp_level_reg[fill_sp*2+:2] <= fill_level;

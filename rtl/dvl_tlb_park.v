@@ -113,14 +113,15 @@ module dvl_tlb_park #(
   reg [NPARK-1:0] kill;
   reg [NPARK-1:0] wake;
   integer e;
+  integer we;
 
   always @* begin
-    for (e = 0; e < NPARK; e = e + 1) begin
-      kill[e] = (flush_valid && age_younger(age_reg[e*AGE_W+:AGE_W], flush_age))
-          || (cancel_valid && (cancel_age == age_reg[e*AGE_W+:AGE_W]));
-      wake[e] = (wait_walk_reg[e] && walk_event_valid && (walk_id_reg[e*WALK_W+:WALK_W] == walk_event_id))
-          || (wait_slot_reg[e] && walk_event_valid)
-          || ((sig_mask_reg[e*SQ_DEPTH+:SQ_DEPTH] & ~sq_sig_valid) != {SQ_DEPTH{1'b0}});
+    for (we = 0; we < NPARK; we = we + 1) begin
+      kill[we] = (flush_valid && age_younger(age_reg[we*AGE_W+:AGE_W], flush_age))
+          || (cancel_valid && (cancel_age == age_reg[we*AGE_W+:AGE_W]));
+      wake[we] = (wait_walk_reg[we] && walk_event_valid && (walk_id_reg[we*WALK_W+:WALK_W] == walk_event_id))
+          || (wait_slot_reg[we] && walk_event_valid)
+          || ((sig_mask_reg[we*SQ_DEPTH+:SQ_DEPTH] & ~sq_sig_valid) != {SQ_DEPTH{1'b0}});
     end
   end
 

@@ -2,6 +2,7 @@
 ../../../rtl/dvl_tlb_array.v
 ../../../rtl/dvl_tlb_park.v
 ../../../rtl/dvl_tlb_attr.v
+../../../rtl/dvl_tlb_st.v
 ../../../rtl/dvl_tlb.v
 ../../checkers/dvl_tlb_checker.sv
 tb_tlb.sv
