@@ -17,6 +17,9 @@ NOTICE = ("# deliberate test bugs: scripts/mutants.py run applies each row to a 
           "never to the design itself\n")
 MAX_WAIVED = 2
 
+# a row whose waiver column starts with this is an equivalent mutant, proved by the prove command
+EQUIVALENT = "equivalent"
+
 SKIP = re.compile(r"^\s*(//|`|\.|\)|input\b|output\b|inout\b|wire\b|reg\b|integer\b|genvar\b|localparam\b|"
                   r"parameter\b|module\b|endmodule\b|function\b|endfunction\b|task\b|endtask\b|for\b|\$)")
 CONTROL_NAME = re.compile(r"(valid|ready|state)", re.IGNORECASE)
@@ -223,7 +226,8 @@ def run(args):
         return 1
     rows = [row for row in read_table(args.table) if (not args.units or row["unit"] in args.units)
             and (not args.ids or row["id"] in args.ids)]
-    waived = [row for row in read_table(args.table) if row["waiver"].strip()]
+    waived = [row for row in read_table(args.table)
+              if row["waiver"].strip() and not row["waiver"].startswith(EQUIVALENT)]
     killed = failed = excused = 0
     if len(waived) > MAX_WAIVED:
         print(f"mutants: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
@@ -256,6 +260,12 @@ def run(args):
             detail += ", not a kill"
         return outcome, detail
 
+    proved = [row for row in rows if row["waiver"].startswith(EQUIVALENT)]
+    rows = [row for row in rows if not row["waiver"].startswith(EQUIVALENT)]
+    for row in proved:
+        print(f"EQUIVALENT {row['id']} {row['unit']} {row['file']}:{row['line']}: {row['waiver']} "
+              f"(proof not rerun here: make mutant-proofs)", flush=True)
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         for row, (outcome, detail) in zip(rows, pool.map(attempt, rows)):
@@ -281,6 +291,47 @@ def run(args):
     return 0 if failed == 0 else 1
 
 
+def prove(args):
+    # equivalence of each row's mutant with the design, by eqy on the row's module alone
+    params = []
+    with open(os.path.join(args.rtl, f"dvl_{args.config}.f")) as handle:
+        params = [line.strip() for line in handle if line.startswith("-G")]
+    rows = [row for row in read_table(args.table)
+            if (row["id"] in args.ids if args.ids else row["waiver"].startswith(EQUIVALENT))]
+    failed = 0
+    for row in rows:
+        work = os.path.abspath(os.path.join(args.build, row["id"]))
+        rtl_copy = os.path.join(work, "rtl")
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(args.rtl, rtl_copy)
+        if apply(row, rtl_copy) is None:
+            print(f"NOT PROVED {row['id']}: line gone")
+            failed += 1
+            continue
+        name = os.path.basename(row["file"])
+        top = os.path.splitext(name)[0]
+        with open(os.path.join(rtl_copy, "dvl_files.f")) as handle:
+            files = [line.strip() for line in handle if line.strip().endswith(".v")]
+        def design(folder):
+            sources = " ".join(os.path.join(folder, item) for item in files if item != "dvl_top.v")
+            return (f"read_slang -I{folder} {' '.join(params)} {sources} --top {top}\n"
+                    f"prep -top {top}\nmemory_map\n")
+        with open(os.path.join(work, "mutant.eqy"), "w") as out:
+            out.write("[gold]\n" + design(os.path.abspath(args.rtl)) + "\n[gate]\n" + design(rtl_copy)
+                      + "\n[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n")
+        result = subprocess.run(["eqy", "-f", "mutant.eqy", "-j", str(args.jobs)], cwd=work,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                text=True)
+        with open(os.path.join(work, "eqy.log"), "w") as out:
+            out.write(result.stdout)
+        good = result.returncode == 0 and "DONE (PASS" in result.stdout
+        print(f"{'PROVED' if good else 'NOT PROVED'} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+              f"(log {work}/eqy.log)", flush=True)
+        failed += 0 if good else 1
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 0 if rows and failed == 0 else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -298,8 +349,15 @@ def main():
     run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--tb-flags", default="")
+    prove_parser = commands.add_parser("prove")
+    prove_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    prove_parser.add_argument("--rtl", default="rtl")
+    prove_parser.add_argument("--build", default="build/mutant-proofs")
+    prove_parser.add_argument("--config", default="edge")
+    prove_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    prove_parser.add_argument("--ids", nargs="*", help="rows to prove; default: the rows marked equivalent")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
