@@ -152,7 +152,37 @@ them in control logic. ``make mutants`` applies each row to a copy of
 ``rtl/`` in the build folder, builds it, and runs the row's test. A failing
 test, an assertion or the testbench's cycle watchdog is a kill. A build
 error or a wall-clock time-out is not, and such a row is reported as an
-error.
+error. One row left the table when its line was rewritten, and one more row
+was drawn to replace it.
+
+Rows marked equivalent are proved equal to the design by eqy on their own
+module (``make mutant-proofs``, outside CI). At most two rows may be waived,
+each with its reason in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+   * - killed
+     - 23 (the TLB and tracker rows that the random test missed are killed by
+       the unit testbenches, and one store row by the store completion check)
+   * - waived
+     - 11 (completion order between a load and a store, which is free) and
+       25 (segment store fault division, not reachable until segment stores
+       exist)
+   * - equivalent, proved by eqy
+     - 18 and 27
+   * - survived
+     - 1, 17 and 24, all in the TLB park queue: clearing a released entry's
+       ready or signature bits, and a default signature mask of all ones.
+       The first two only change state that is ignored until the entry is
+       parked again, and the third only releases walk-parked requests early
+       to park again. eqy could not prove them equal, and no test kills
+       them yet
+
+CI runs the rows of every unit except the TLB, whose share joins once its
+three survivors have tests.
 
 Not yet covered
 ---------------
