@@ -18,8 +18,8 @@ MUTANT_TIMEOUT ?= 300
 # mutant builds compile the model without optimisation, because each one runs a single short test
 MUTANT_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-# units whose mutant rows run in ci; the tlb joins once its park-queue survivors have tests
-MUTANT_UNITS ?= opq agen trk ldal stb axi
+# units whose mutant rows run in ci
+MUTANT_UNITS ?= opq agen tlb trk ldal stb axi
 
 PYTHON ?= python3
 VERILATOR ?= verilator

@@ -165,24 +165,18 @@ each with its reason in the table.
    * - outcome
      - rows
    * - killed
-     - 23 (the TLB and tracker rows that the random test missed are killed by
-       the unit testbenches, and one store row by the store completion check)
+     - 26 (the TLB and tracker rows that the random test missed are killed by
+       the unit testbenches, one store row by the store completion check,
+       and three park-queue rows by the park-entry checker)
    * - waived
      - 11 (completion order between a load and a store, which is free) and
        25 (segment store fault division, not reachable until segment stores
        exist)
    * - equivalent, proved by eqy
      - 18 and 27
-   * - survived
-     - 1, 17 and 24, all in the TLB park queue: clearing a released entry's
-       ready or signature bits, and a default signature mask of all ones.
-       The first two only change state that is ignored until the entry is
-       parked again, and the third only releases walk-parked requests early
-       to park again. eqy could not prove them equal, and no test kills
-       them yet
 
-CI runs the rows of every unit except the TLB, whose share joins once its
-three survivors have tests.
+CI runs the rows of all seven units. The equivalence proofs are not rerun
+there.
 
 Not yet covered
 ---------------

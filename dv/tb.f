@@ -12,5 +12,6 @@ checkers/dvl_axi_checker.sv
 checkers/dvl_ldal_checker.sv
 checkers/dvl_stb_checker.sv
 checkers/dvl_tlb_checker.sv
+checkers/dvl_tlb_park_checker.sv
 checkers/dvl_trk_checker.sv
 tb/dvl_tb_top.sv

@@ -5,4 +5,5 @@
 ../../../rtl/dvl_tlb_st.v
 ../../../rtl/dvl_tlb.v
 ../../checkers/dvl_tlb_checker.sv
+../../checkers/dvl_tlb_park_checker.sv
 tb_tlb.sv

@@ -98,7 +98,6 @@ Bandwidth is counted as R beats per cycle between the first and the last beat of
 - Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`). The gather targets are not measured.
 - Loads from non-idempotent regions are not held until commit and go out as ordinary line reads. Stores to them are written one element per transaction, as specified.
 - The directed set of bare-metal programs for QEMU is not written yet.
-- Three mutant rows in the TLB park queue (1, 17 and 24 of `dv/mutants/mutants.tsv`) survive every test, so the TLB's share of the mutants is not in CI yet. The other units' rows are killed, waived with a reason or proved equivalent (see `doc/verification.rst`).
 - `make synth` has not completed on the current tree. Its flow synthesized an earlier copy of the full server build with a worst setup slack of +131.5 ps at 2.5 ns before placement, in 43 minutes, most of it in the TLB arrays.
 - Coverage, formal proofs and `make pnr` are not set up yet.
 
