@@ -110,7 +110,7 @@ The directed set of bare-metal vector-memory programs is to be built with `gcc-r
 | folder | contents |
 |---|---|
 | `rtl/` | the design and its `.f` file lists |
-| `dv/` | testbench, reference model, checkers, unit testbenches, tests (`dv/tests/cases/`, `dv/tests/fixtures/`), mutant table, Murphi models |
+| `dv/` | testbench, reference model, checkers, unit testbenches, test lists (`dv/tests/`), mutant table, Murphi models |
 | `doc/` | specification, microarchitecture, protocol models, design review, verification |
 | `syn/` | synthesis and timing scripts |
 | `sw/` | `dvl_regs.h`, the C register header of the attribute table |
