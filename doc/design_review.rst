@@ -107,7 +107,7 @@ whether the covering test or run has passed.
      - high
      - The TLB, the tracker table and the queues are flop arrays. Only the
        line data buffers and replay payloads are RAMs.
-     - ``make elab`` finds no memory outside the RAM wrapper
+     - ``make elab`` and ``make synth`` find no memory outside the RAM wrapper
      - passes
    * - R11
      - The slack was computed at 85%. At 90% it is 7 cycles (server) and 4
@@ -124,8 +124,8 @@ whether the covering test or run has passed.
      - medium
      - A PPN hash is stored with each PTE slot at fill and T1 hashes the page
        offset. If T2 still fails, the check moves to M1.
-     - synthesis of the TLB alone and of an earlier copy of the full server build with the ``make synth`` flow: the T2 paths have more than 1 ns of slack at 2.5 ns before placement
-     - passes before placement, ``make synth`` on the current tree not run
+     - ``make synth``: the full server build meets 2.5 ns before placement (worst slack +250.3 ps), and synthesis of the TLB alone gives its T2 paths more than 1 ns of slack
+     - passes before placement
    * - R13
      - The walker is not reset with the unit, so a response from before reset
        lands on the first walk after it.

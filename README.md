@@ -73,7 +73,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make perf` | the performance tests of `dv/tests/perf.txt` at a fixed 60-cycle memory latency |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
-| `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner (outside CI) |
+| `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, about 20 minutes (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test` and the mutant rows of the units named in the Makefile's `MUTANT_UNITS`.
 
@@ -90,6 +90,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | 32-bit gather over 1 MiB, all TLB hits, server and edge | 0.8 and 0.2 elements per cycle | not measured, gathers not built | `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed | clean scoreboard | fails, strided, indexed and segment not built | `make test` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +250.3 ps (298,441 cells, 41,386 um2 without the two RAMs) | `make synth` |
 
 Bandwidth is counted as R beats per cycle between the first and the last beat of a stream of at least 64 ops.
 
@@ -98,7 +99,7 @@ Bandwidth is counted as R beats per cycle between the first and the last beat of
 - Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`). The gather targets are not measured.
 - Loads from non-idempotent regions are not held until commit and go out as ordinary line reads. Stores to them are written one element per transaction, as specified.
 - The directed set of bare-metal programs for QEMU is not written yet.
-- `make synth` has not completed on the current tree. Its flow synthesized an earlier copy of the full server build with a worst setup slack of +131.5 ps at 2.5 ns before placement, in 43 minutes, most of it in the TLB arrays.
+- The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
 - Coverage, formal proofs and `make pnr` are not set up yet.
 
 ## Reference programs
