@@ -107,7 +107,7 @@ whether the covering test or run has passed.
      - high
      - The TLB, the tracker table and the queues are flop arrays. Only the
        line data buffers and replay payloads are RAMs.
-     - ``make elab`` and ``make synth`` find no memory outside the RAM wrapper
+     - ``make elab`` finds no memory outside the RAM wrapper
      - passes
    * - R11
      - The slack was computed at 85%. At 90% it is 7 cycles (server) and 4
