@@ -235,15 +235,15 @@ module dvl_axi #(
 
   // burst lengths for the w beat count, one entry per accepted aw
   reg  [LEN_W*WLEN_DEPTH-1:0] wlen_reg;
-  reg  [  WLEN_PTR_W:0] wlen_count_reg;
-  reg  [  WLEN_PTR_W:0] wlen_count_next;
-  reg  [WLEN_PTR_W-1:0] wlen_wr_reg;
-  reg  [WLEN_PTR_W-1:0] wlen_rd_reg;
-  reg  [     LEN_W-1:0] wbeat_reg;
-  reg  [     LEN_W-1:0] wbeat_next;
+  reg  [        WLEN_PTR_W:0] wlen_count_reg;
+  reg  [        WLEN_PTR_W:0] wlen_count_next;
+  reg  [      WLEN_PTR_W-1:0] wlen_wr_reg;
+  reg  [      WLEN_PTR_W-1:0] wlen_rd_reg;
+  reg  [           LEN_W-1:0] wbeat_reg;
+  reg  [           LEN_W-1:0] wbeat_next;
 
-  wire                  wlen_full = wlen_count_reg == WLEN_DEPTH;
-  wire                  wlen_empty = wlen_count_reg == {WLEN_PTR_W + 1{1'b0}};
+  wire                        wlen_full = wlen_count_reg == WLEN_DEPTH;
+  wire                        wlen_empty = wlen_count_reg == {WLEN_PTR_W + 1{1'b0}};
 
   assign st_aw_ready = aw_skid_ready && !wlen_full;
   assign aw_take = st_aw_valid && st_aw_ready;

@@ -201,7 +201,8 @@ module dvl_ldal #(
 
   always @* begin
     for (i = 0; i < WBQ_DEPTH; i = i + 1) begin
-      flush_hit[i] = s_flush_valid && wbq_valid_reg[i] && age_younger(wbq_age_reg[i*AGE_W+:AGE_W], s_flush_age);
+      flush_hit[i] = s_flush_valid && wbq_valid_reg[i] &&
+          age_younger(wbq_age_reg[i*AGE_W+:AGE_W], s_flush_age);
     end
   end
 

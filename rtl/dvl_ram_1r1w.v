@@ -1,6 +1,6 @@
 module dvl_ram_1r1w #(
-    parameter DEPTH = 128,
-    parameter WIDTH = 64,
+    parameter DEPTH  = 128,
+    parameter WIDTH  = 64,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input                   clk,

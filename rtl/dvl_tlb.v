@@ -253,8 +253,9 @@ module dvl_tlb #(
 
   `include "dvl_tlb_func.vh"
 
-  wire load_kill_new = ldreq_dead || killed_by_flush(ldreq_age, s_flush_valid, s_flush_age)
-      || (cancel_valid && (cancel_age == ldreq_age));
+  wire load_kill_new = ldreq_dead || killed_by_flush(
+      ldreq_age, s_flush_valid, s_flush_age
+  ) || (cancel_valid && (cancel_age == ldreq_age));
 
   // translation mode
   wire bare_mode = (csr_satp_mode == `DVL_SATP_BARE) || (csr_priv == `DVL_PRIV_M);
@@ -489,7 +490,7 @@ module dvl_tlb #(
 
   // t1, both ports
   assign lookup_vpn = {st_t1_vpn, l1_vpn};
-  assign direct_pn = {st_t1_vaddr[PA_W-1:12], l1_vaddr_reg[PA_W-1:12]};
+  assign direct_pn  = {st_t1_vaddr[PA_W-1:12], l1_vaddr_reg[PA_W-1:12]};
 
   reg [NWALK-1:0] l1_wmatch;
   reg [NWALK-1:0] st_t1_wmatch;
@@ -513,21 +514,23 @@ module dvl_tlb #(
   integer q;
 
   always @* begin
-    for (q = 0; q < SQ_DEPTH; q = q + 1) l1_older[q] = age_younger(l1_age_reg, sq_sig_age[q*AGE_W+:AGE_W]);
+    for (q = 0; q < SQ_DEPTH; q = q + 1)
+    l1_older[q] = age_younger(l1_age_reg, sq_sig_age[q*AGE_W+:AGE_W]);
   end
 
   // load t2
   reg tk_valid_reg;
   wire ld_stall = tk_valid_reg && !tk_ready;
   wire ld_eval = l2_valid_reg && !ld_stall;
-  wire ld_dead_now = l2_dead_reg || killed_by_flush(l2_age_reg, s_flush_valid, s_flush_age)
-      || (cancel_valid && (cancel_age == l2_age_reg));
+  wire ld_dead_now = l2_dead_reg || killed_by_flush(
+      l2_age_reg, s_flush_valid, s_flush_age
+  ) || (cancel_valid && (cancel_age == l2_age_reg));
   wire ld_prefetch = (l2_kind_reg == `DVL_REQ_PREFETCH);
 
-  assign read_set = {s2_vpn[SET_W+1:2], l2_vaddr_reg[SET_W+13:14]};
+  assign read_set  = {s2_vpn[SET_W+1:2], l2_vaddr_reg[SET_W+13:14]};
   assign read_page = {s2_vpn[1:0], l2_vaddr_reg[13:12]};
-  assign read_way = {s2_way, l2_way_reg};
-  assign read_sp = {s2_sp, l2_sp_reg};
+  assign read_way  = {s2_way, l2_way_reg};
+  assign read_sp   = {s2_sp, l2_sp_reg};
 
   wire [PPN_W-1:0] ld_ppn = read_ppn[0+:PPN_W] | vpn_to_ppn(l2_vpn & level_mask(read_level[1:0]));
   wire [5:0] ld_perm = read_perm[5:0];
@@ -781,8 +784,9 @@ module dvl_tlb #(
       l1_kind_reg <= release_kind;
       l1_vaddr_reg <= release_vaddr;
       l1_slot_reg <= release_slot;
-      l1_dead_reg <= release_dead || killed_by_flush(release_age, s_flush_valid, s_flush_age)
-          || (cancel_valid && (cancel_age == release_age));
+      l1_dead_reg <= release_dead || killed_by_flush(
+          release_age, s_flush_valid, s_flush_age
+      ) || (cancel_valid && (cancel_age == release_age));
       l1_fault_reg <= release_fault;
       l1_fault_page_reg <= release_fault_page;
     end else if (take_new) begin
@@ -798,8 +802,8 @@ module dvl_tlb #(
     end else if (l1_advance) begin
       l1_valid_reg <= 1'b0;
     end else if (l1_valid_reg) begin
-      l1_dead_reg <= l1_dead_reg || killed_by_flush(l1_age_reg, s_flush_valid, s_flush_age)
-          || (cancel_valid && (cancel_age == l1_age_reg));
+      l1_dead_reg <= l1_dead_reg || killed_by_flush(l1_age_reg, s_flush_valid, s_flush_age) ||
+          (cancel_valid && (cancel_age == l1_age_reg));
     end
   end
 
@@ -816,8 +820,9 @@ module dvl_tlb #(
       l2_kind_reg <= l1_kind_reg;
       l2_vaddr_reg <= l1_vaddr_reg;
       l2_slot_reg <= l1_slot_reg;
-      l2_dead_reg <= l1_dead_reg || killed_by_flush(l1_age_reg, s_flush_valid, s_flush_age)
-          || (cancel_valid && (cancel_age == l1_age_reg));
+      l2_dead_reg <= l1_dead_reg || killed_by_flush(
+          l1_age_reg, s_flush_valid, s_flush_age
+      ) || (cancel_valid && (cancel_age == l1_age_reg));
       l2_fault_reg <= l1_fault_reg;
       l2_fault_page_reg <= l1_fault_page_reg;
       l2_stale_reg <= array_write;
@@ -855,8 +860,9 @@ module dvl_tlb #(
   reg tk_ni_reg;
   reg ld_fault_valid_reg;
   reg [AGE_W-1:0] ld_fault_age_reg;
-  wire tk_kill = killed_by_flush(tk_age_reg, s_flush_valid, s_flush_age)
-      || (cancel_valid && (cancel_age == tk_age_reg));
+  wire tk_kill = killed_by_flush(
+      tk_age_reg, s_flush_valid, s_flush_age
+  ) || (cancel_valid && (cancel_age == tk_age_reg));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -877,7 +883,7 @@ module dvl_tlb #(
         tk_fill_reg <= `DVL_FILL_DEAD;
       end
       ld_fault_valid_reg <= ld_fault_pulse;
-      ld_fault_age_reg <= l2_age_reg;
+      ld_fault_age_reg   <= l2_age_reg;
     end
   end
 
@@ -992,7 +998,9 @@ module dvl_tlb #(
   // walk slot state
   reg req_hold_reg;
   reg [WALK_W-1:0] req_hold_id_reg;
-  wire [WALK_W-1:0] req_id = req_hold_reg ? req_hold_id_reg : first_one_walk(walk_busy_reg & ~walk_sent_reg);
+  wire [WALK_W-1:0] req_id = req_hold_reg ? req_hold_id_reg : first_one_walk(
+      walk_busy_reg & ~walk_sent_reg
+  );
   assign m_ptw_req_valid = |(walk_busy_reg & ~walk_sent_reg);
   assign m_ptw_req_id = req_id;
   assign m_ptw_req_vpn = walk_vpn_reg[req_id*VPN_W+:VPN_W];
@@ -1002,19 +1010,19 @@ module dvl_tlb #(
   reg [NWALK-1:0] walk_inval_next;
 
   always @* begin
-    walk_busy_next = walk_busy_reg;
-    walk_sent_next = walk_sent_reg;
+    walk_busy_next  = walk_busy_reg;
+    walk_sent_next  = walk_sent_reg;
     walk_inval_next = walk_inval_reg;
     if (m_ptw_req_valid && m_ptw_req_ready) walk_sent_next[req_id] = 1'b1;
     if (f1_valid_reg) walk_busy_next[f1_id_reg] = 1'b0;
     if (st_alloc) begin
-      walk_busy_next[free_first] = 1'b1;
-      walk_sent_next[free_first] = 1'b0;
+      walk_busy_next[free_first]  = 1'b1;
+      walk_sent_next[free_first]  = 1'b0;
       walk_inval_next[free_first] = 1'b0;
     end
     if (ld_alloc) begin
-      walk_busy_next[ld_alloc_id] = 1'b1;
-      walk_sent_next[ld_alloc_id] = 1'b0;
+      walk_busy_next[ld_alloc_id]  = 1'b1;
+      walk_sent_next[ld_alloc_id]  = 1'b0;
       walk_inval_next[ld_alloc_id] = 1'b0;
     end
     if (walk_inval_event) walk_inval_next = walk_inval_next | walk_busy_next;

@@ -12,43 +12,43 @@ module dvl_tlb_array #(
     input rst,
 
     // t1 lookups, load port then store port
-    input  [      2*`DVL_VPN_W-1:0] lookup_vpn,
-    input  [      `DVL_ASID_W-1:0] lookup_asid,
-    output [       2*TLB_WAYS-1:0] lookup_way_hit,
-    output [         2*TLB_SP-1:0] lookup_sp_hit,
+    input  [2*`DVL_VPN_W-1:0] lookup_vpn,
+    input  [ `DVL_ASID_W-1:0] lookup_asid,
+    output [  2*TLB_WAYS-1:0] lookup_way_hit,
+    output [    2*TLB_SP-1:0] lookup_sp_hit,
 
     // t2 reads
-    input  [        2*SET_W-1:0] read_set,
-    input  [                3:0] read_page,
-    input  [     2*TLB_WAYS-1:0] read_way,
-    input  [       2*TLB_SP-1:0] read_sp,
-    output [ 2*(PA_W-12)-1:0]    read_ppn,
-    output [            2*6-1:0] read_perm,
-    output [            2*3-1:0] read_attr,
-    output [    2*SIG_IDX_W-1:0] read_sig,
-    output [                1:0] read_big,
-    output [              2*2-1:0] read_level,
+    input  [    2*SET_W-1:0] read_set,
+    input  [            3:0] read_page,
+    input  [ 2*TLB_WAYS-1:0] read_way,
+    input  [   2*TLB_SP-1:0] read_sp,
+    output [2*(PA_W-12)-1:0] read_ppn,
+    output [        2*6-1:0] read_perm,
+    output [        2*3-1:0] read_attr,
+    output [2*SIG_IDX_W-1:0] read_sig,
+    output [            1:0] read_big,
+    output [        2*2-1:0] read_level,
 
     // fill
-    input                     fill_valid,
-    input  [ `DVL_VPN_W-1:0]  fill_vpn,
-    input  [`DVL_ASID_W-1:0]  fill_asid,
-    input                     fill_global,
-    input  [            1:0]  fill_level,
-    input  [      PA_W-13:0]  fill_ppn,
-    input  [            5:0]  fill_perm,
-    input  [            2:0]  fill_attr,
-    input  [  SIG_IDX_W-1:0]  fill_sig,
-    input                     fill_big,
-    input                     fill_split,
+    input                   fill_valid,
+    input [ `DVL_VPN_W-1:0] fill_vpn,
+    input [`DVL_ASID_W-1:0] fill_asid,
+    input                   fill_global,
+    input [            1:0] fill_level,
+    input [      PA_W-13:0] fill_ppn,
+    input [            5:0] fill_perm,
+    input [            2:0] fill_attr,
+    input [  SIG_IDX_W-1:0] fill_sig,
+    input                   fill_big,
+    input                   fill_split,
 
     // invalidation
-    input                     sfence_valid,
-    input                     sfence_rs1_valid,
-    input  [ `DVL_VPN_W-1:0]  sfence_vpn,
-    input                     sfence_rs2_valid,
-    input  [`DVL_ASID_W-1:0]  sfence_asid,
-    input                     flush_all
+    input                   sfence_valid,
+    input                   sfence_rs1_valid,
+    input [ `DVL_VPN_W-1:0] sfence_vpn,
+    input                   sfence_rs2_valid,
+    input [`DVL_ASID_W-1:0] sfence_asid,
+    input                   flush_all
 );
 
   localparam WAY_W = (TLB_WAYS > 1) ? $clog2(TLB_WAYS) : 1;
@@ -136,9 +136,9 @@ module dvl_tlb_array #(
             && (way_global || (way_asid == lookup_asid));
       end
       for (sp = 0; sp < TLB_SP; sp = sp + 1) begin : g_sp
-        assign lookup_sp_hit[port*TLB_SP+sp] = sp_valid_reg[sp]
-            && covers(sp_vpn_reg[sp*VPN_W+:VPN_W], vpn, sp_level_reg[sp*2+:2])
-            && (sp_global_reg[sp] || (sp_asid_reg[sp*ASID_W+:ASID_W] == lookup_asid));
+        assign lookup_sp_hit[port*TLB_SP+sp] = sp_valid_reg[sp] && covers(
+            sp_vpn_reg[sp*VPN_W+:VPN_W], vpn, sp_level_reg[sp*2+:2]
+        ) && (sp_global_reg[sp] || (sp_asid_reg[sp*ASID_W+:ASID_W] == lookup_asid));
       end
     end
   endgenerate
@@ -163,28 +163,28 @@ module dvl_tlb_array #(
       integer i;
       integer s;
       always @* begin
-        ppn = {PPN_W{1'b0}};
-        perm = {PERM_W{1'b0}};
-        attr = {ATTR_W{1'b0}};
-        sig = {SIG_IDX_W{1'b0}};
-        big = 1'b0;
+        ppn   = {PPN_W{1'b0}};
+        perm  = {PERM_W{1'b0}};
+        attr  = {ATTR_W{1'b0}};
+        sig   = {SIG_IDX_W{1'b0}};
+        big   = 1'b0;
         level = 2'd0;
         for (i = 0; i < SLOTS; i = i + 1) begin
           if (slot_hot[i]) begin
-            ppn = ppn | slot_ppn_reg[i*PPN_W+:PPN_W];
+            ppn  = ppn | slot_ppn_reg[i*PPN_W+:PPN_W];
             perm = perm | slot_perm_reg[i*PERM_W+:PERM_W];
             attr = attr | slot_attr_reg[i*ATTR_W+:ATTR_W];
-            sig = sig | slot_sig_reg[i*SIG_IDX_W+:SIG_IDX_W];
-            big = big | slot_big_reg[i];
+            sig  = sig | slot_sig_reg[i*SIG_IDX_W+:SIG_IDX_W];
+            big  = big | slot_big_reg[i];
           end
         end
         for (s = 0; s < TLB_SP; s = s + 1) begin
           if (read_sp[port*TLB_SP+s]) begin
-            ppn = ppn | sp_ppn_reg[s*PPN_W+:PPN_W];
-            perm = perm | sp_perm_reg[s*PERM_W+:PERM_W];
-            attr = attr | sp_attr_reg[s*ATTR_W+:ATTR_W];
-            sig = sig | sp_sig_reg[s*SIG_IDX_W+:SIG_IDX_W];
-            big = big | sp_big_reg[s];
+            ppn   = ppn | sp_ppn_reg[s*PPN_W+:PPN_W];
+            perm  = perm | sp_perm_reg[s*PERM_W+:PERM_W];
+            attr  = attr | sp_attr_reg[s*ATTR_W+:ATTR_W];
+            sig   = sig | sp_sig_reg[s*SIG_IDX_W+:SIG_IDX_W];
+            big   = big | sp_big_reg[s];
             level = level | sp_level_reg[s*2+:2];
           end
         end
@@ -263,7 +263,7 @@ module dvl_tlb_array #(
     end
     for (fw = TLB_WAYS - 1; fw >= 0; fw = fw - 1) begin
       if (way_same[fw]) begin
-        fill_way = fw[WAY_W-1:0];
+        fill_way   = fw[WAY_W-1:0];
         fill_merge = 1'b1;
       end
     end
@@ -282,8 +282,9 @@ module dvl_tlb_array #(
   always @* begin
     for (fs = 0; fs < TLB_SP; fs = fs + 1) begin
       coarse_level = (sp_level_reg[fs*2+:2] > fill_level) ? sp_level_reg[fs*2+:2] : fill_level;
-      sp_overlap[fs] = sp_valid_reg[fs] && covers(sp_vpn_reg[fs*VPN_W+:VPN_W], fill_vpn, coarse_level)
-          && (sp_global_reg[fs] || fill_global || (sp_asid_reg[fs*ASID_W+:ASID_W] == fill_asid));
+      sp_overlap[fs] = sp_valid_reg[fs] &&
+          covers(sp_vpn_reg[fs*VPN_W+:VPN_W], fill_vpn, coarse_level) &&
+          (sp_global_reg[fs] || fill_global || (sp_asid_reg[fs*ASID_W+:ASID_W] == fill_asid));
       sp_shadow[fs] = sp_overlap[fs];
     end
     fill_sp = sp_victim_reg;
@@ -325,7 +326,8 @@ module dvl_tlb_array #(
     for (gs = 0; gs < TLB_SP; gs = gs + 1) begin
       sp_fence[gs] = sfence_valid
           && (!sfence_rs2_valid || (!sp_global_reg[gs] && (sp_asid_reg[gs*ASID_W+:ASID_W] == sfence_asid)))
-          && (!sfence_rs1_valid || covers(sp_vpn_reg[gs*VPN_W+:VPN_W], sfence_vpn, sp_level_reg[gs*2+:2]));
+          && (!sfence_rs1_valid || covers(sp_vpn_reg[gs*VPN_W+:VPN_W], sfence_vpn,
+                                          sp_level_reg[gs*2+:2]));
     end
   end
 
@@ -398,7 +400,7 @@ module dvl_tlb_array #(
 
   always @(posedge clk) begin
     if (rst) begin
-      sp_valid_reg <= {TLB_SP{1'b0}};
+      sp_valid_reg  <= {TLB_SP{1'b0}};
       sp_victim_reg <= {SP_W{1'b0}};
     end else begin
       sp_valid_reg <= sp_valid_next;

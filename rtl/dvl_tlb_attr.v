@@ -19,7 +19,7 @@ module dvl_tlb_attr #(
 
     // direct lookups, page numbers
     input  [2*(PA_W-12)-1:0] direct_pn,
-    output [          2*3-1:0] direct_attr,
+    output [        2*3-1:0] direct_attr,
 
     // fill lookup
     input  [PA_W-13:0] fill_pn,
@@ -39,23 +39,23 @@ module dvl_tlb_attr #(
   localparam ATTR_NOSTORE = 2;
 
   // region registers
-  reg  [       NATTR-1:0] enable_reg;
-  reg  [     NATTR*3-1:0] bits_reg;
-  reg  [NATTR*SIZE_W-1:0] size_reg;
-  reg  [NATTR*BASE_W-1:0] base_reg;
-  reg  [ NATTR*CMP_W-1:0] mask_reg;
+  reg [NATTR-1:0] enable_reg;
+  reg [NATTR*3-1:0] bits_reg;
+  reg [NATTR*SIZE_W-1:0] size_reg;
+  reg [NATTR*BASE_W-1:0] base_reg;
+  reg [NATTR*CMP_W-1:0] mask_reg;
 
   wire [`DVL_APB_ADDR_W-1:0] offset = {8'd0, s_apb_paddr[3:0]};
-  wire [             7:0] region_sel = s_apb_paddr[11:4];
-  wire                    region_ok = (region_sel < NATTR);
-  wire [             2:0] region = region_sel[2:0];
-  wire                    access = s_apb_psel && s_apb_penable && !rst;
-  wire                    write_ctrl = access && s_apb_pwrite && region_ok && (offset == `DVL_ATTR_CTRL);
-  wire                    write_lo = access && s_apb_pwrite && region_ok && (offset == `DVL_ATTR_BASE_LO);
-  wire                    write_hi = access && s_apb_pwrite && region_ok && (offset == `DVL_ATTR_BASE_HI);
+  wire [7:0] region_sel = s_apb_paddr[11:4];
+  wire region_ok = (region_sel < NATTR);
+  wire [2:0] region = region_sel[2:0];
+  wire access = s_apb_psel && s_apb_penable && !rst;
+  wire write_ctrl = access && s_apb_pwrite && region_ok && (offset == `DVL_ATTR_CTRL);
+  wire write_lo = access && s_apb_pwrite && region_ok && (offset == `DVL_ATTR_BASE_LO);
+  wire write_hi = access && s_apb_pwrite && region_ok && (offset == `DVL_ATTR_BASE_HI);
 
-  assign table_write = write_ctrl || write_lo || write_hi;
-  assign s_apb_pready = !rst;
+  assign table_write   = write_ctrl || write_lo || write_hi;
+  assign s_apb_pready  = !rst;
   assign s_apb_pslverr = 1'b0;
 
   // size to compare mask, clamped to the legal range
@@ -65,7 +65,7 @@ module dvl_tlb_attr #(
     integer i;
     begin
       size_mask = {CMP_W{1'b0}};
-      clamped = size;
+      clamped   = size;
       if (size < 6'd12) clamped = 6'd12;
       if (size > 6'd47) clamped = 6'd47;
       for (i = 0; i < CMP_W; i = i + 1) size_mask[i] = (i + 12 >= clamped);
@@ -75,10 +75,10 @@ module dvl_tlb_attr #(
   always @(posedge clk) begin
     if (rst) begin
       enable_reg <= {NATTR{1'b0}};
-      bits_reg <= {NATTR * 3{1'b0}};
-      size_reg <= {NATTR * SIZE_W{1'b0}};
-      base_reg <= {NATTR * BASE_W{1'b0}};
-      mask_reg <= {NATTR{size_mask(6'd0)}};
+      bits_reg   <= {NATTR * 3{1'b0}};
+      size_reg   <= {NATTR * SIZE_W{1'b0}};
+      base_reg   <= {NATTR * BASE_W{1'b0}};
+      mask_reg   <= {NATTR{size_mask(6'd0)}};
     end else begin
       if (write_ctrl) begin
         enable_reg[region] <= s_apb_pwdata[`DVL_ATTR_CTRL_EN];
@@ -138,7 +138,8 @@ module dvl_tlb_attr #(
     integer idx;
     begin
       region_bits = 3'd0;
-      for (idx = 0; idx < NATTR; idx = idx + 1) region_bits = region_bits | ({3{hits[idx]}} & bits[idx*3+:3]);
+      for (idx = 0; idx < NATTR; idx = idx + 1)
+      region_bits = region_bits | ({3{hits[idx]}} & bits[idx*3+:3]);
     end
   endfunction
 
@@ -147,16 +148,18 @@ module dvl_tlb_attr #(
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_direct
       wire [CMP_W-1:0] pn = {{(CMP_W - PN_W) {1'b0}}, direct_pn[port*PN_W+:PN_W]};
-      assign direct_attr[port*3+:3] = region_bits(region_hits(pn, enable_reg, base_reg, mask_reg), bits_reg);
+      assign direct_attr[port*3+:3] = region_bits(
+          region_hits(pn, enable_reg, base_reg, mask_reg), bits_reg
+      );
     end
   endgenerate
 
   // fill lookup and superpage uniformity
   wire [CMP_W-1:0] fill_pn_ext = {{(CMP_W - PN_W) {1'b0}}, fill_pn};
   wire [CMP_W-1:0] fill_base_ext = {{(CMP_W - PN_W) {1'b0}}, fill_base_pn};
-  reg  [CMP_W-1:0] leaf_mask;
-  reg  [NATTR-1:0] partial;
-  reg  [CMP_W-1:0] base_ext;
+  reg [CMP_W-1:0] leaf_mask;
+  reg [NATTR-1:0] partial;
+  reg [CMP_W-1:0] base_ext;
   integer n;
 
   always @* begin
@@ -176,7 +179,9 @@ module dvl_tlb_attr #(
     end
   end
 
-  assign fill_attr = region_bits(region_hits(fill_pn_ext, enable_reg, base_reg, mask_reg), bits_reg);
+  assign fill_attr = region_bits(
+      region_hits(fill_pn_ext, enable_reg, base_reg, mask_reg), bits_reg
+  );
   assign fill_uniform = (partial == {NATTR{1'b0}});
 
 endmodule

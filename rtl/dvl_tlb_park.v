@@ -28,15 +28,15 @@ module dvl_tlb_park #(
 
     // t2 parks or retires its entry
     input                park_valid,
-    input [PARK_W-1:0]   park_index,
+    input [  PARK_W-1:0] park_index,
     input                park_walk,
-    input [WALK_W-1:0]   park_walk_id,
+    input [  WALK_W-1:0] park_walk_id,
     input                park_noslot,
     input [SQ_DEPTH-1:0] park_sig,
     input                park_ni,
     input                park_ready,
     input                done_valid,
-    input [PARK_W-1:0]   done_index,
+    input [  PARK_W-1:0] done_index,
 
     // release to t1
     input                   release_take,
@@ -52,40 +52,40 @@ module dvl_tlb_park #(
 
     // wake-up events
     input                walk_event_valid,
-    input [WALK_W-1:0]   walk_event_id,
+    input [  WALK_W-1:0] walk_event_id,
     input                walk_event_fault,
     input                walk_event_page,
     input [SQ_DEPTH-1:0] sq_sig_valid,
 
-    output             busy
+    output busy
 );
 
   `include "dvl_func.vh"
 
-  reg  [         NPARK-1:0] own_reg;
-  reg  [         NPARK-1:0] parked_reg;
-  reg  [         NPARK-1:0] ready_reg;
-  reg  [         NPARK-1:0] dead_reg;
-  reg  [         NPARK-1:0] wait_walk_reg;
-  reg  [  NPARK*WALK_W-1:0] walk_id_reg;
-  reg  [         NPARK-1:0] wait_slot_reg;
-  reg  [NPARK*SQ_DEPTH-1:0] sig_mask_reg;
+  reg     [           NPARK-1:0] own_reg;
+  reg     [           NPARK-1:0] parked_reg;
+  reg     [           NPARK-1:0] ready_reg;
+  reg     [           NPARK-1:0] dead_reg;
+  reg     [           NPARK-1:0] wait_walk_reg;
+  reg     [    NPARK*WALK_W-1:0] walk_id_reg;
+  reg     [           NPARK-1:0] wait_slot_reg;
+  reg     [  NPARK*SQ_DEPTH-1:0] sig_mask_reg;
   // the non-idempotent wait is held but not yet released on commit
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [         NPARK-1:0] ni_reg;
+  reg     [           NPARK-1:0] ni_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [         NPARK-1:0] fault_reg;
-  reg  [         NPARK-1:0] fault_page_reg;
+  reg     [           NPARK-1:0] fault_reg;
+  reg     [           NPARK-1:0] fault_page_reg;
 
-  reg  [   NPARK*AGE_W-1:0] age_reg;
-  reg  [NPARK*`DVL_REQ_W-1:0] kind_reg;
-  reg  [      NPARK*64-1:0] vaddr_reg;
-  reg  [  NPARK*SLOT_W-1:0] slot_reg;
+  reg     [     NPARK*AGE_W-1:0] age_reg;
+  reg     [NPARK*`DVL_REQ_W-1:0] kind_reg;
+  reg     [        NPARK*64-1:0] vaddr_reg;
+  reg     [    NPARK*SLOT_W-1:0] slot_reg;
 
   // free entry and release choice
-  reg  [        PARK_W-1:0] free_index;
-  reg  [        PARK_W-1:0] pick_index;
-  integer i;
+  reg     [          PARK_W-1:0] free_index;
+  reg     [          PARK_W-1:0] pick_index;
+  integer                        i;
 
   always @* begin
     free_index = {PARK_W{1'b0}};
@@ -117,8 +117,8 @@ module dvl_tlb_park #(
 
   always @* begin
     for (we = 0; we < NPARK; we = we + 1) begin
-      kill[we] = (flush_valid && age_younger(age_reg[we*AGE_W+:AGE_W], flush_age))
-          || (cancel_valid && (cancel_age == age_reg[we*AGE_W+:AGE_W]));
+      kill[we] = (flush_valid && age_younger(age_reg[we*AGE_W+:AGE_W], flush_age)) ||
+          (cancel_valid && (cancel_age == age_reg[we*AGE_W+:AGE_W]));
       wake[we] = (wait_walk_reg[we] && walk_event_valid && (walk_id_reg[we*WALK_W+:WALK_W] == walk_event_id))
           || (wait_slot_reg[we] && walk_event_valid)
           || ((sig_mask_reg[we*SQ_DEPTH+:SQ_DEPTH] & ~sq_sig_valid) != {SQ_DEPTH{1'b0}});
@@ -140,7 +140,7 @@ module dvl_tlb_park #(
     end else begin
       for (e = 0; e < NPARK; e = e + 1) begin
         if (parked_reg[e] && kill[e]) begin
-          dead_reg[e] <= 1'b1;
+          dead_reg[e]  <= 1'b1;
           ready_reg[e] <= 1'b1;
         end
         if (parked_reg[e] && !ready_reg[e]) begin

@@ -436,11 +436,11 @@ module dvl_tlb_st #(
       if (st_replay) s2_retry_reg <= 1'b1;
       if (st_join) begin
         s2_wait_walk_reg <= 1'b1;
-        s2_walk_id_reg <= st_join_id;
+        s2_walk_id_reg   <= st_join_id;
       end
       if (st_alloc) begin
         s2_wait_walk_reg <= 1'b1;
-        s2_walk_id_reg <= free_first;
+        s2_walk_id_reg   <= free_first;
       end
       if (st_wait_slot) s2_wait_slot_reg <= 1'b1;
     end
@@ -466,7 +466,7 @@ module dvl_tlb_st #(
       s2_same_ld_reg <= ld_t2_valid && (ld_t2_vpn == st_t1_vpn);
       s2_same_st_reg <= s2_valid_reg && !st_retry_now && (s2_vpn == st_t1_vpn);
     end else if (s2_valid_reg) begin
-      s2_stale_reg <= s2_stale_reg || array_write;
+      s2_stale_reg   <= s2_stale_reg || array_write;
       s2_same_ld_reg <= 1'b0;
       s2_same_st_reg <= 1'b0;
     end

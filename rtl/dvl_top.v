@@ -29,43 +29,43 @@ module dvl_top #(
     input rst,
 
     // micro-ops
-    input                  s_uop_valid,
-    output                 s_uop_ready,
-    input  [    AGE_W-1:0] s_uop_age,
-    input                  s_uop_store,
-    input  [          1:0] s_uop_mop,
-    input  [          4:0] s_uop_umop,
-    input  [          2:0] s_uop_nf,
-    input  [          2:0] s_uop_width,
-    input                  s_uop_vm,
-    input  [          2:0] s_uop_vsew,
-    input  [          2:0] s_uop_vlmul,
-    input                  s_uop_vta,
-    input                  s_uop_vma,
-    input  [     VL_W-1:0] s_uop_vl,
-    input  [     VL_W-1:0] s_uop_vstart,
-    input  [         63:0] s_uop_rs1,
-    input  [         63:0] s_uop_rs2,
-    input  [   PREG_W-1:0] s_uop_vd,
-    input  [   PREG_W-1:0] s_uop_vs2,
-    input  [   PREG_W-1:0] s_uop_v0,
+    input               s_uop_valid,
+    output              s_uop_ready,
+    input  [ AGE_W-1:0] s_uop_age,
+    input               s_uop_store,
+    input  [       1:0] s_uop_mop,
+    input  [       4:0] s_uop_umop,
+    input  [       2:0] s_uop_nf,
+    input  [       2:0] s_uop_width,
+    input               s_uop_vm,
+    input  [       2:0] s_uop_vsew,
+    input  [       2:0] s_uop_vlmul,
+    input               s_uop_vta,
+    input               s_uop_vma,
+    input  [  VL_W-1:0] s_uop_vl,
+    input  [  VL_W-1:0] s_uop_vstart,
+    input  [      63:0] s_uop_rs1,
+    input  [      63:0] s_uop_rs2,
+    input  [PREG_W-1:0] s_uop_vd,
+    input  [PREG_W-1:0] s_uop_vs2,
+    input  [PREG_W-1:0] s_uop_v0,
 
     // commit and flush
-    input              s_commit_valid,
-    input  [AGE_W-1:0] s_commit_age,
-    input              s_flush_valid,
-    input  [AGE_W-1:0] s_flush_age,
+    input             s_commit_valid,
+    input [AGE_W-1:0] s_commit_age,
+    input             s_flush_valid,
+    input [AGE_W-1:0] s_flush_age,
 
     // completion
-    output                      m_cpl_valid,
-    input                       m_cpl_ready,
-    output [         AGE_W-1:0] m_cpl_age,
-    output                      m_cpl_store,
-    output [               1:0] m_cpl_status,
-    output [`DVL_CAUSE_W-1:0]   m_cpl_cause,
-    output [          VL_W-1:0] m_cpl_vstart,
-    output [              63:0] m_cpl_tval,
-    output [          VL_W-1:0] m_cpl_vl,
+    output                    m_cpl_valid,
+    input                     m_cpl_ready,
+    output [       AGE_W-1:0] m_cpl_age,
+    output                    m_cpl_store,
+    output [             1:0] m_cpl_status,
+    output [`DVL_CAUSE_W-1:0] m_cpl_cause,
+    output [        VL_W-1:0] m_cpl_vstart,
+    output [            63:0] m_cpl_tval,
+    output [        VL_W-1:0] m_cpl_vl,
 
     // sfence.vma
     input                    s_sfence_valid,
@@ -104,19 +104,19 @@ module dvl_top #(
     input                        m_lwr_ready,
     output [NLANES * PREG_W-1:0] m_lwr_preg,
     output [ NLANES * ROW_W-1:0] m_lwr_row,
-    output [   64 * NLANES-1:0]  m_lwr_data,
-    output [    8 * NLANES-1:0]  m_lwr_be,
+    output [    64 * NLANES-1:0] m_lwr_data,
+    output [     8 * NLANES-1:0] m_lwr_be,
 
     // page-table walker
-    output                    m_ptw_req_valid,
-    input                     m_ptw_req_ready,
-    output [   WALK_ID_W-1:0] m_ptw_req_id,
-    output [`DVL_VPN_W-1:0]   m_ptw_req_vpn,
-    input                     m_ptw_rsp_valid,
-    input  [   WALK_ID_W-1:0] m_ptw_rsp_id,
-    input  [             1:0] m_ptw_rsp_status,
-    input  [            63:0] m_ptw_rsp_pte,
-    input  [             1:0] m_ptw_rsp_level,
+    output                  m_ptw_req_valid,
+    input                   m_ptw_req_ready,
+    output [ WALK_ID_W-1:0] m_ptw_req_id,
+    output [`DVL_VPN_W-1:0] m_ptw_req_vpn,
+    input                   m_ptw_rsp_valid,
+    input  [ WALK_ID_W-1:0] m_ptw_rsp_id,
+    input  [           1:0] m_ptw_rsp_status,
+    input  [          63:0] m_ptw_rsp_pte,
+    input  [           1:0] m_ptw_rsp_level,
 
     // axi4 master
     output                      m_axi_awvalid,
@@ -158,14 +158,14 @@ module dvl_top #(
     input                       m_axi_rlast,
 
     // apb, attribute table
-    input                           s_apb_psel,
-    input                           s_apb_penable,
-    input                           s_apb_pwrite,
-    input  [`DVL_APB_ADDR_W-1:0]    s_apb_paddr,
-    input  [                31:0]   s_apb_pwdata,
-    output [                31:0]   s_apb_prdata,
-    output                          s_apb_pready,
-    output                          s_apb_pslverr
+    input                        s_apb_psel,
+    input                        s_apb_penable,
+    input                        s_apb_pwrite,
+    input  [`DVL_APB_ADDR_W-1:0] s_apb_paddr,
+    input  [               31:0] s_apb_pwdata,
+    output [               31:0] s_apb_prdata,
+    output                       s_apb_pready,
+    output                       s_apb_pslverr
 );
 
   // channel widths, as derived in dvl_params.vh
@@ -179,112 +179,112 @@ module dvl_top #(
   localparam COUNT_W = 7;
 
   // load op start
-  wire                    agen_ld_ready;
-  wire                    wbq_ready;
-  wire                    ld_start;
-  wire [       AGE_W-1:0] ld_op_age;
-  wire [`DVL_MODE_W-1:0]  ld_op_mode;
-  wire [             2:0] ld_op_nf;
-  wire [             1:0] ld_op_eew;
-  wire [             1:0] ld_op_ieew;
-  wire [             1:0] ld_op_emul;
-  wire [             1:0] ld_op_iemul;
-  wire                    ld_op_vm;
-  wire                    ld_op_vta;
-  wire                    ld_op_vma;
-  wire [        VL_W-1:0] ld_op_evl;
-  wire [        VL_W-1:0] ld_op_vstart;
-  wire [            63:0] ld_op_base;
-  wire [            63:0] ld_op_stride;
-  wire [      PREG_W-1:0] ld_op_vd;
-  wire [      PREG_W-1:0] ld_op_vs2;
-  wire [      PREG_W-1:0] ld_op_v0;
+  wire                        agen_ld_ready;
+  wire                        wbq_ready;
+  wire                        ld_start;
+  wire [           AGE_W-1:0] ld_op_age;
+  wire [     `DVL_MODE_W-1:0] ld_op_mode;
+  wire [                 2:0] ld_op_nf;
+  wire [                 1:0] ld_op_eew;
+  wire [                 1:0] ld_op_ieew;
+  wire [                 1:0] ld_op_emul;
+  wire [                 1:0] ld_op_iemul;
+  wire                        ld_op_vm;
+  wire                        ld_op_vta;
+  wire                        ld_op_vma;
+  wire [            VL_W-1:0] ld_op_evl;
+  wire [            VL_W-1:0] ld_op_vstart;
+  wire [                63:0] ld_op_base;
+  wire [                63:0] ld_op_stride;
+  wire [          PREG_W-1:0] ld_op_vd;
+  wire [          PREG_W-1:0] ld_op_vs2;
+  wire [          PREG_W-1:0] ld_op_v0;
 
   // store op, pass 1 or pass 2
-  wire                    st_op_valid;
-  wire                    st_op_ready;
-  wire                    st_op_pass2;
-  wire [        SQ_W-1:0] st_op_sq;
-  wire [        VL_W-1:0] st_op_limit;
-  wire [       AGE_W-1:0] st_op_age;
-  wire [`DVL_MODE_W-1:0]  st_op_mode;
-  wire [             2:0] st_op_nf;
-  wire [             1:0] st_op_eew;
-  wire [             1:0] st_op_ieew;
-  wire [             1:0] st_op_emul;
-  wire [             1:0] st_op_iemul;
-  wire                    st_op_vm;
-  wire [        VL_W-1:0] st_op_evl;
-  wire [        VL_W-1:0] st_op_vstart;
-  wire [            63:0] st_op_base;
-  wire [            63:0] st_op_stride;
-  wire [      PREG_W-1:0] st_op_vs2;
-  wire [      PREG_W-1:0] st_op_v0;
+  wire                        st_op_valid;
+  wire                        st_op_ready;
+  wire                        st_op_pass2;
+  wire [            SQ_W-1:0] st_op_sq;
+  wire [            VL_W-1:0] st_op_limit;
+  wire [           AGE_W-1:0] st_op_age;
+  wire [     `DVL_MODE_W-1:0] st_op_mode;
+  wire [                 2:0] st_op_nf;
+  wire [                 1:0] st_op_eew;
+  wire [                 1:0] st_op_ieew;
+  wire [                 1:0] st_op_emul;
+  wire [                 1:0] st_op_iemul;
+  wire                        st_op_vm;
+  wire [            VL_W-1:0] st_op_evl;
+  wire [            VL_W-1:0] st_op_vstart;
+  wire [                63:0] st_op_base;
+  wire [                63:0] st_op_stride;
+  wire [          PREG_W-1:0] st_op_vs2;
+  wire [          PREG_W-1:0] st_op_v0;
 
   // replay slot reservation and payload
-  wire                    slot_alloc_valid;
-  wire                    slot_alloc_ready;
-  wire [      SLOT_W-1:0] slot_tail;
-  wire                    slot_pl_last;
-  wire [ `DVL_REQ_W-1:0]  slot_pl_kind;
-  wire [        VL_W-1:0] slot_pl_elem;
-  wire [             5:0] slot_pl_ofs;
-  wire [       MAP_W-1:0] slot_pl_map;
-  wire [     COUNT_W-1:0] slot_pl_count;
-  wire [            63:6] slot_pl_vline;
+  wire                        slot_alloc_valid;
+  wire                        slot_alloc_ready;
+  wire [          SLOT_W-1:0] slot_tail;
+  wire                        slot_pl_last;
+  wire [      `DVL_REQ_W-1:0] slot_pl_kind;
+  wire [            VL_W-1:0] slot_pl_elem;
+  wire [                 5:0] slot_pl_ofs;
+  wire [           MAP_W-1:0] slot_pl_map;
+  wire [         COUNT_W-1:0] slot_pl_count;
+  wire [                63:6] slot_pl_vline;
 
   // load port requests
-  wire                    ldreq_valid;
-  wire                    ldreq_ready;
-  wire [       AGE_W-1:0] ldreq_age;
-  wire [ `DVL_REQ_W-1:0]  ldreq_kind;
-  wire                    ldreq_dead;
-  wire [            63:0] ldreq_vaddr;
-  wire [      SLOT_W-1:0] ldreq_slot;
-  wire                    ld_fault_valid;
-  wire [       AGE_W-1:0] ld_fault_age;
+  wire                        ldreq_valid;
+  wire                        ldreq_ready;
+  wire [           AGE_W-1:0] ldreq_age;
+  wire [      `DVL_REQ_W-1:0] ldreq_kind;
+  wire                        ldreq_dead;
+  wire [                63:0] ldreq_vaddr;
+  wire [          SLOT_W-1:0] ldreq_slot;
+  wire                        ld_fault_valid;
+  wire [           AGE_W-1:0] ld_fault_age;
 
   // store port requests
-  wire                    streq_valid;
-  wire                    streq_ready;
-  wire [       AGE_W-1:0] streq_age;
-  wire [        SQ_W-1:0] streq_sq;
-  wire                    streq_pass2;
-  wire [ `DVL_REQ_W-1:0]  streq_kind;
-  wire                    streq_last;
-  wire [            63:0] streq_vaddr;
-  wire [            63:0] streq_vend;
-  wire [        VL_W-1:0] streq_elem;
-  wire [             5:0] streq_ofs;
-  wire [       MAP_W-1:0] streq_map;
-  wire [     COUNT_W-1:0] streq_count;
+  wire                        streq_valid;
+  wire                        streq_ready;
+  wire [           AGE_W-1:0] streq_age;
+  wire [            SQ_W-1:0] streq_sq;
+  wire                        streq_pass2;
+  wire [      `DVL_REQ_W-1:0] streq_kind;
+  wire                        streq_last;
+  wire [                63:0] streq_vaddr;
+  wire [                63:0] streq_vend;
+  wire [            VL_W-1:0] streq_elem;
+  wire [                 5:0] streq_ofs;
+  wire [           MAP_W-1:0] streq_map;
+  wire [         COUNT_W-1:0] streq_count;
 
   // store pass 1 results
-  wire                    p1_valid;
-  wire [        SQ_W-1:0] p1_sq;
-  wire                    p1_last;
-  wire                    p1_fault;
-  wire [`DVL_CAUSE_W-1:0] p1_cause;
-  wire [        VL_W-1:0] p1_elem;
-  wire [            63:0] p1_tval;
-  wire [            63:0] p1_va_lo;
-  wire [            63:0] p1_va_hi;
-  wire [   SIG_IDX_W-1:0] p1_sig_idx;
+  wire                        p1_valid;
+  wire [            SQ_W-1:0] p1_sq;
+  wire                        p1_last;
+  wire                        p1_fault;
+  wire [    `DVL_CAUSE_W-1:0] p1_cause;
+  wire [            VL_W-1:0] p1_elem;
+  wire [                63:0] p1_tval;
+  wire [                63:0] p1_va_lo;
+  wire [                63:0] p1_va_hi;
+  wire [       SIG_IDX_W-1:0] p1_sig_idx;
 
   // store pass 2 lines
-  wire                    sp_valid;
-  wire                    sp_ready;
-  wire [       AGE_W-1:0] sp_age;
-  wire [`DVL_FILL_W-1:0]  sp_fill;
-  wire [`DVL_CAUSE_W-1:0] sp_cause;
-  wire [      LINE_W-1:0] sp_line;
-  wire                    sp_ni;
-  wire                    sp_last;
-  wire [        VL_W-1:0] sp_elem;
-  wire [             5:0] sp_ofs;
-  wire [       MAP_W-1:0] sp_map;
-  wire [     COUNT_W-1:0] sp_count;
-  wire [            63:0] sp_vaddr;
+  wire                        sp_valid;
+  wire                        sp_ready;
+  wire [           AGE_W-1:0] sp_age;
+  wire [     `DVL_FILL_W-1:0] sp_fill;
+  wire [    `DVL_CAUSE_W-1:0] sp_cause;
+  wire [          LINE_W-1:0] sp_line;
+  wire                        sp_ni;
+  wire                        sp_last;
+  wire [            VL_W-1:0] sp_elem;
+  wire [                 5:0] sp_ofs;
+  wire [           MAP_W-1:0] sp_map;
+  wire [         COUNT_W-1:0] sp_count;
+  wire [                63:0] sp_vaddr;
 
   // store signatures
   wire [        SQ_DEPTH-1:0] sq_sig_valid;
@@ -292,104 +292,104 @@ module dvl_top #(
   wire [SQ_DEPTH * SIG_W-1:0] sq_sig;
 
   // translated load lines
-  wire                    tk_valid;
-  wire                    tk_ready;
-  wire [       AGE_W-1:0] tk_age;
-  wire [      SLOT_W-1:0] tk_slot;
-  wire [`DVL_FILL_W-1:0]  tk_fill;
-  wire [`DVL_CAUSE_W-1:0] tk_cause;
-  wire [      LINE_W-1:0] tk_line;
-  wire                    tk_ni;
+  wire                        tk_valid;
+  wire                        tk_ready;
+  wire [           AGE_W-1:0] tk_age;
+  wire [          SLOT_W-1:0] tk_slot;
+  wire [     `DVL_FILL_W-1:0] tk_fill;
+  wire [    `DVL_CAUSE_W-1:0] tk_cause;
+  wire [          LINE_W-1:0] tk_line;
+  wire                        tk_ni;
 
   // read channel between trk and axi
-  wire                    ld_ar_valid;
-  wire                    ld_ar_ready;
-  wire [       TRK_W-1:0] ld_ar_id;
-  wire [        PA_W-1:0] ld_ar_addr;
-  wire                    ld_ar_single;
-  wire [             2:0] ld_ar_size;
-  wire                    ld_r_valid;
-  wire                    ld_r_ready;
-  wire [       TRK_W-1:0] ld_r_id;
-  wire [  AXI_DATA_W-1:0] ld_r_data;
-  wire                    ld_r_err;
-  wire                    ld_r_last;
+  wire                        ld_ar_valid;
+  wire                        ld_ar_ready;
+  wire [           TRK_W-1:0] ld_ar_id;
+  wire [            PA_W-1:0] ld_ar_addr;
+  wire                        ld_ar_single;
+  wire [                 2:0] ld_ar_size;
+  wire                        ld_r_valid;
+  wire                        ld_r_ready;
+  wire [           TRK_W-1:0] ld_r_id;
+  wire [      AXI_DATA_W-1:0] ld_r_data;
+  wire                        ld_r_err;
+  wire                        ld_r_last;
 
   // write-back beats
-  wire                    wb_valid;
-  wire                    wb_ready;
-  wire [`DVL_FILL_W-1:0]  wb_fill;
-  wire                    wb_err;
-  wire [`DVL_CAUSE_W-1:0] wb_cause;
-  wire [      BEAT_W-1:0] wb_beat;
-  wire                    wb_beat_last;
-  wire [  AXI_DATA_W-1:0] wb_data;
-  wire                    wb_pl_last;
-  wire [ `DVL_REQ_W-1:0]  wb_pl_kind;
-  wire [        VL_W-1:0] wb_pl_elem;
-  wire [             5:0] wb_pl_ofs;
-  wire [       MAP_W-1:0] wb_pl_map;
-  wire [     COUNT_W-1:0] wb_pl_count;
-  wire [            63:6] wb_pl_vline;
+  wire                        wb_valid;
+  wire                        wb_ready;
+  wire [     `DVL_FILL_W-1:0] wb_fill;
+  wire                        wb_err;
+  wire [    `DVL_CAUSE_W-1:0] wb_cause;
+  wire [          BEAT_W-1:0] wb_beat;
+  wire                        wb_beat_last;
+  wire [      AXI_DATA_W-1:0] wb_data;
+  wire                        wb_pl_last;
+  wire [      `DVL_REQ_W-1:0] wb_pl_kind;
+  wire [            VL_W-1:0] wb_pl_elem;
+  wire [                 5:0] wb_pl_ofs;
+  wire [           MAP_W-1:0] wb_pl_map;
+  wire [         COUNT_W-1:0] wb_pl_count;
+  wire [                63:6] wb_pl_vline;
 
   // fault cancellation
-  wire                    cancel_valid;
-  wire [       AGE_W-1:0] cancel_age;
+  wire                        cancel_valid;
+  wire [           AGE_W-1:0] cancel_age;
 
   // load completion
-  wire                    ld_cpl_valid;
-  wire                    ld_cpl_ready;
-  wire [       AGE_W-1:0] ld_cpl_age;
-  wire [             1:0] ld_cpl_status;
-  wire [`DVL_CAUSE_W-1:0] ld_cpl_cause;
-  wire [        VL_W-1:0] ld_cpl_vstart;
-  wire [            63:0] ld_cpl_tval;
-  wire [        VL_W-1:0] ld_cpl_vl;
+  wire                        ld_cpl_valid;
+  wire                        ld_cpl_ready;
+  wire [           AGE_W-1:0] ld_cpl_age;
+  wire [                 1:0] ld_cpl_status;
+  wire [    `DVL_CAUSE_W-1:0] ld_cpl_cause;
+  wire [            VL_W-1:0] ld_cpl_vstart;
+  wire [                63:0] ld_cpl_tval;
+  wire [            VL_W-1:0] ld_cpl_vl;
 
   // oldest store
-  wire                    sth_valid;
-  wire [       AGE_W-1:0] sth_age;
-  wire [        SQ_W-1:0] sth_sq;
-  wire                    sth_committed;
-  wire [`DVL_MODE_W-1:0]  sth_mode;
-  wire [             2:0] sth_nf;
-  wire [             1:0] sth_eew;
-  wire [             1:0] sth_emul;
-  wire [      PREG_W-1:0] sth_vs3;
+  wire                        sth_valid;
+  wire [           AGE_W-1:0] sth_age;
+  wire [            SQ_W-1:0] sth_sq;
+  wire                        sth_committed;
+  wire [     `DVL_MODE_W-1:0] sth_mode;
+  wire [                 2:0] sth_nf;
+  wire [                 1:0] sth_eew;
+  wire [                 1:0] sth_emul;
+  wire [          PREG_W-1:0] sth_vs3;
 
   // store completion
-  wire                    st_cpl_valid;
-  wire                    st_cpl_ready;
-  wire [       AGE_W-1:0] st_cpl_age;
-  wire [             1:0] st_cpl_status;
-  wire [`DVL_CAUSE_W-1:0] st_cpl_cause;
-  wire [        VL_W-1:0] st_cpl_vstart;
-  wire [            63:0] st_cpl_tval;
-  wire                    st_done;
+  wire                        st_cpl_valid;
+  wire                        st_cpl_ready;
+  wire [           AGE_W-1:0] st_cpl_age;
+  wire [                 1:0] st_cpl_status;
+  wire [    `DVL_CAUSE_W-1:0] st_cpl_cause;
+  wire [            VL_W-1:0] st_cpl_vstart;
+  wire [                63:0] st_cpl_tval;
+  wire                        st_done;
 
   // write channel between stb and axi
-  wire                    st_aw_valid;
-  wire                    st_aw_ready;
-  wire [        PA_W-1:0] st_aw_addr;
-  wire                    st_aw_two;
-  wire                    st_aw_single;
-  wire [             2:0] st_aw_size;
-  wire                    st_w_valid;
-  wire                    st_w_ready;
-  wire [  AXI_DATA_W-1:0] st_w_data;
-  wire [AXI_DATA_W/8-1:0] st_w_strb;
-  wire                    st_b_valid;
-  wire                    st_b_ready;
-  wire                    st_b_err;
+  wire                        st_aw_valid;
+  wire                        st_aw_ready;
+  wire [            PA_W-1:0] st_aw_addr;
+  wire                        st_aw_two;
+  wire                        st_aw_single;
+  wire [                 2:0] st_aw_size;
+  wire                        st_w_valid;
+  wire                        st_w_ready;
+  wire [      AXI_DATA_W-1:0] st_w_data;
+  wire [    AXI_DATA_W/8-1:0] st_w_strb;
+  wire                        st_b_valid;
+  wire                        st_b_ready;
+  wire                        st_b_err;
 
   // idle
-  wire                    opq_idle;
-  wire                    agen_idle;
-  wire                    tlb_idle;
-  wire                    trk_idle;
-  wire                    ldal_idle;
-  wire                    stb_idle;
-  wire                    axi_idle;
+  wire                        opq_idle;
+  wire                        agen_idle;
+  wire                        tlb_idle;
+  wire                        trk_idle;
+  wire                        ldal_idle;
+  wire                        stb_idle;
+  wire                        axi_idle;
 
   // a store op's writes are all done once its completion is taken
   assign st_done = st_cpl_valid && st_cpl_ready;

@@ -95,73 +95,73 @@ module dvl_trk #(
   input clk;
   input rst;
 
-  input             s_flush_valid;
+  input s_flush_valid;
   input [AGE_W-1:0] s_flush_age;
   // commit and the non-idempotent bit gate single-element reads, which this unit does not issue yet
   /* verilator lint_off UNUSEDSIGNAL */
-  input             s_commit_valid;
+  input s_commit_valid;
   input [AGE_W-1:0] s_commit_age;
   /* verilator lint_on UNUSEDSIGNAL */
-  input             cancel_valid;
+  input cancel_valid;
   // a cancellation only marks trackers no-merge, and requests already here are filled live
   /* verilator lint_off UNUSEDSIGNAL */
   input [AGE_W-1:0] cancel_age;
   /* verilator lint_on UNUSEDSIGNAL */
-  input             st_done;
+  input st_done;
 
-  input                    slot_alloc_valid;
-  output                   slot_alloc_ready;
-  output [     SLOT_W-1:0] slot_tail;
-  input                    slot_pl_last;
-  input  [ `DVL_REQ_W-1:0] slot_pl_kind;
-  input  [       VL_W-1:0] slot_pl_elem;
-  input  [            5:0] slot_pl_ofs;
-  input  [      MAP_W-1:0] slot_pl_map;
-  input  [    COUNT_W-1:0] slot_pl_count;
-  input  [           63:6] slot_pl_vline;
+  input slot_alloc_valid;
+  output slot_alloc_ready;
+  output [SLOT_W-1:0] slot_tail;
+  input slot_pl_last;
+  input [`DVL_REQ_W-1:0] slot_pl_kind;
+  input [VL_W-1:0] slot_pl_elem;
+  input [5:0] slot_pl_ofs;
+  input [MAP_W-1:0] slot_pl_map;
+  input [COUNT_W-1:0] slot_pl_count;
+  input [63:6] slot_pl_vline;
 
-  input                     tk_valid;
-  output                    tk_ready;
-  input [        AGE_W-1:0] tk_age;
-  input [       SLOT_W-1:0] tk_slot;
-  input [  `DVL_FILL_W-1:0] tk_fill;
-  input [`DVL_CAUSE_W-1:0]  tk_cause;
-  input [       LINE_W-1:0] tk_line;
+  input tk_valid;
+  output tk_ready;
+  input [AGE_W-1:0] tk_age;
+  input [SLOT_W-1:0] tk_slot;
+  input [`DVL_FILL_W-1:0] tk_fill;
+  input [`DVL_CAUSE_W-1:0] tk_cause;
+  input [LINE_W-1:0] tk_line;
   /* verilator lint_off UNUSEDSIGNAL */
-  input                     tk_ni;
+  input tk_ni;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  output                  ld_ar_valid;
-  input                   ld_ar_ready;
-  output [     TRK_W-1:0] ld_ar_id;
-  output [      PA_W-1:0] ld_ar_addr;
-  output                  ld_ar_single;
-  output [           2:0] ld_ar_size;
-  input                   ld_r_valid;
-  output                  ld_r_ready;
-  input  [     TRK_W-1:0] ld_r_id;
-  input  [AXI_DATA_W-1:0] ld_r_data;
-  input                   ld_r_err;
+  output ld_ar_valid;
+  input ld_ar_ready;
+  output [TRK_W-1:0] ld_ar_id;
+  output [PA_W-1:0] ld_ar_addr;
+  output ld_ar_single;
+  output [2:0] ld_ar_size;
+  input ld_r_valid;
+  output ld_r_ready;
+  input [TRK_W-1:0] ld_r_id;
+  input [AXI_DATA_W-1:0] ld_r_data;
+  input ld_r_err;
   // the tracker's beat count marks the last beat, and the checker compares it with rlast
   /* verilator lint_off UNUSEDSIGNAL */
-  input                   ld_r_last;
+  input ld_r_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  output                     wb_valid;
-  input                      wb_ready;
-  output [  `DVL_FILL_W-1:0] wb_fill;
-  output                     wb_err;
-  output [`DVL_CAUSE_W-1:0]  wb_cause;
-  output [       BEAT_W-1:0] wb_beat;
-  output                     wb_beat_last;
-  output [   AXI_DATA_W-1:0] wb_data;
-  output                     wb_pl_last;
-  output [   `DVL_REQ_W-1:0] wb_pl_kind;
-  output [         VL_W-1:0] wb_pl_elem;
-  output [              5:0] wb_pl_ofs;
-  output [        MAP_W-1:0] wb_pl_map;
-  output [      COUNT_W-1:0] wb_pl_count;
-  output [             63:6] wb_pl_vline;
+  output wb_valid;
+  input wb_ready;
+  output [`DVL_FILL_W-1:0] wb_fill;
+  output wb_err;
+  output [`DVL_CAUSE_W-1:0] wb_cause;
+  output [BEAT_W-1:0] wb_beat;
+  output wb_beat_last;
+  output [AXI_DATA_W-1:0] wb_data;
+  output wb_pl_last;
+  output [`DVL_REQ_W-1:0] wb_pl_kind;
+  output [VL_W-1:0] wb_pl_elem;
+  output [5:0] wb_pl_ofs;
+  output [MAP_W-1:0] wb_pl_map;
+  output [COUNT_W-1:0] wb_pl_count;
+  output [63:6] wb_pl_vline;
 
   output idle;
 
@@ -264,7 +264,15 @@ module dvl_trk #(
       .clk(clk),
       .wr_en(alloc_take),
       .wr_addr(slot_tail),
-      .wr_data({slot_pl_last, slot_pl_kind, slot_pl_elem, slot_pl_ofs, slot_pl_map, slot_pl_count, slot_pl_vline}),
+      .wr_data({
+        slot_pl_last,
+        slot_pl_kind,
+        slot_pl_elem,
+        slot_pl_ofs,
+        slot_pl_map,
+        slot_pl_count,
+        slot_pl_vline
+      }),
       .rd_en(pl_rd_en),
       .rd_addr(pl_rd_addr),
       .rd_data(pl_rd_data)
@@ -436,9 +444,9 @@ module dvl_trk #(
       .busy(match_busy)
   );
 
-  assign ld_ar_addr = {ar_line, 6'b0};
+  assign ld_ar_addr   = {ar_line, 6'b0};
   assign ld_ar_single = 1'b0;
-  assign ld_ar_size = SIZE_PORT;
+  assign ld_ar_size   = SIZE_PORT;
 
   // write-back head
   dvl_trk_head #(

@@ -72,41 +72,41 @@ module dvl_trk_head #(
   input clk;
   input rst;
 
-  input [           PTR_W-1:0] tail_ptr;
-  input [             NRP-1:0] slot_filled;
-  input [ NRP*`DVL_FILL_W-1:0] slot_fill;
-  input [      NRP*SLOT_W-1:0] slot_buf;
+  input [PTR_W-1:0] tail_ptr;
+  input [NRP-1:0] slot_filled;
+  input [NRP*`DVL_FILL_W-1:0] slot_fill;
+  input [NRP*SLOT_W-1:0] slot_buf;
   input [NRP*`DVL_CAUSE_W-1:0] slot_cause;
-  input [       NRP*BEATS-1:0] slot_beats;
-  input [       NRP*BEATS-1:0] buf_arrived;
-  input [       NRP*BEATS-1:0] buf_err;
+  input [NRP*BEATS-1:0] slot_beats;
+  input [NRP*BEATS-1:0] buf_arrived;
+  input [NRP*BEATS-1:0] buf_err;
 
-  output                  pl_rd_en;
-  output [    SLOT_W-1:0] pl_rd_addr;
-  input  [      PL_W-1:0] pl_rd_data;
-  output                  data_rd_en;
-  output [   DADDR_W-1:0] data_rd_addr;
-  input  [AXI_DATA_W-1:0] data_rd_data;
+  output pl_rd_en;
+  output [SLOT_W-1:0] pl_rd_addr;
+  input [PL_W-1:0] pl_rd_data;
+  output data_rd_en;
+  output [DADDR_W-1:0] data_rd_addr;
+  input [AXI_DATA_W-1:0] data_rd_data;
 
-  output                     wb_valid;
-  input                      wb_ready;
-  output [  `DVL_FILL_W-1:0] wb_fill;
-  output                     wb_err;
-  output [`DVL_CAUSE_W-1:0]  wb_cause;
-  output [       BEAT_W-1:0] wb_beat;
-  output                     wb_beat_last;
-  output [   AXI_DATA_W-1:0] wb_data;
-  output                     wb_pl_last;
-  output [   `DVL_REQ_W-1:0] wb_pl_kind;
-  output [         VL_W-1:0] wb_pl_elem;
-  output [              5:0] wb_pl_ofs;
-  output [        MAP_W-1:0] wb_pl_map;
-  output [      COUNT_W-1:0] wb_pl_count;
-  output [             63:6] wb_pl_vline;
+  output wb_valid;
+  input wb_ready;
+  output [`DVL_FILL_W-1:0] wb_fill;
+  output wb_err;
+  output [`DVL_CAUSE_W-1:0] wb_cause;
+  output [BEAT_W-1:0] wb_beat;
+  output wb_beat_last;
+  output [AXI_DATA_W-1:0] wb_data;
+  output wb_pl_last;
+  output [`DVL_REQ_W-1:0] wb_pl_kind;
+  output [VL_W-1:0] wb_pl_elem;
+  output [5:0] wb_pl_ofs;
+  output [MAP_W-1:0] wb_pl_map;
+  output [COUNT_W-1:0] wb_pl_count;
+  output [63:6] wb_pl_vline;
 
-  output [ PTR_W-1:0] issue_ptr;
-  output              consume_valid;
-  output              consume_live;
+  output [PTR_W-1:0] issue_ptr;
+  output consume_valid;
+  output consume_live;
   output [SLOT_W-1:0] consume_buf;
 
   function automatic [BEATS-1:0] first_beat;
@@ -176,19 +176,19 @@ module dvl_trk_head #(
   wire [      SLOT_W-1:0] index0 = issue_ptr_reg[SLOT_W-1:0];
   wire [      SLOT_W-1:0] index1 = index0 + 1'b1;
 
-  wire cur_live = (cur_fill_reg == `DVL_FILL_LIVE);
-  wire [BEATS-1:0] remaining = cur_beats_reg & ~done_reg;
-  wire [BEATS-1:0] beat_onehot = first_beat(remaining);
-  wire [BEAT_W-1:0] beat_sel = encode_beat(beat_onehot);
-  wire item_last = !cur_live || ((remaining & ~beat_onehot) == {BEATS{1'b0}});
-  wire [DADDR_W-1:0] sel_addr = beat_addr(cur_buf_reg, beat_sel);
-  wire sel_arrived = buf_arrived[sel_addr];
-  wire sel_err = buf_err[sel_addr];
+  wire                    cur_live = (cur_fill_reg == `DVL_FILL_LIVE);
+  wire [       BEATS-1:0] remaining = cur_beats_reg & ~done_reg;
+  wire [       BEATS-1:0] beat_onehot = first_beat(remaining);
+  wire [      BEAT_W-1:0] beat_sel = encode_beat(beat_onehot);
+  wire                    item_last = !cur_live || ((remaining & ~beat_onehot) == {BEATS{1'b0}});
+  wire [     DADDR_W-1:0] sel_addr = beat_addr(cur_buf_reg, beat_sel);
+  wire                    sel_arrived = buf_arrived[sel_addr];
+  wire                    sel_err = buf_err[sel_addr];
 
-  wire slot_ready = (issue_ptr_reg != tail_ptr) && cur_filled_reg;
-  wire h1_free = !h1_valid_reg || out_ready;
-  wire issue = slot_ready && (!cur_live || sel_arrived) && h1_free;
-  wire issue_last = issue && item_last;
+  wire                    slot_ready = (issue_ptr_reg != tail_ptr) && cur_filled_reg;
+  wire                    h1_free = !h1_valid_reg || out_ready;
+  wire                    issue = slot_ready && (!cur_live || sel_arrived) && h1_free;
+  wire                    issue_last = issue && item_last;
 
   always @* begin
     issue_ptr_next = issue_ptr_reg;
@@ -244,9 +244,9 @@ module dvl_trk_head #(
   assign issue_ptr    = issue_ptr_reg;
 
   // output skid, so wb_ready reaches only flops
-  wire [OUT_W-1:0] out_data;
+  wire [ OUT_W-1:0] out_data;
   wire [SIDE_W-1:0] out_side = out_data[OUT_W-1:PL_W+AXI_DATA_W];
-  wire [PL_W-1:0] out_pl = out_data[PL_W+AXI_DATA_W-1:AXI_DATA_W];
+  wire [  PL_W-1:0] out_pl = out_data[PL_W+AXI_DATA_W-1:AXI_DATA_W];
 
   dvl_skid #(
       .WIDTH(OUT_W)
@@ -255,7 +255,16 @@ module dvl_trk_head #(
       .rst(rst),
       .s_valid(h1_valid_reg),
       .s_ready(out_ready),
-      .s_data({h1_fill_reg, h1_cause_reg, h1_beat_reg, h1_last_reg, h1_err_reg, h1_buf_reg, pl_rd_data, data_rd_data}),
+      .s_data({
+        h1_fill_reg,
+        h1_cause_reg,
+        h1_beat_reg,
+        h1_last_reg,
+        h1_err_reg,
+        h1_buf_reg,
+        pl_rd_data,
+        data_rd_data
+      }),
       .m_valid(wb_valid),
       .m_ready(wb_ready),
       .m_data(out_data)

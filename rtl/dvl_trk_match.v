@@ -72,42 +72,42 @@ module dvl_trk_match #(
   input clk;
   input rst;
 
-  input             s_flush_valid;
+  input s_flush_valid;
   input [AGE_W-1:0] s_flush_age;
-  input             nomerge_event;
+  input nomerge_event;
 
-  input                     tk_valid;
-  output                    tk_ready;
-  input [        AGE_W-1:0] tk_age;
-  input [       SLOT_W-1:0] tk_slot;
-  input [  `DVL_FILL_W-1:0] tk_fill;
-  input [`DVL_CAUSE_W-1:0]  tk_cause;
-  input [       LINE_W-1:0] tk_line;
+  input tk_valid;
+  output tk_ready;
+  input [AGE_W-1:0] tk_age;
+  input [SLOT_W-1:0] tk_slot;
+  input [`DVL_FILL_W-1:0] tk_fill;
+  input [`DVL_CAUSE_W-1:0] tk_cause;
+  input [LINE_W-1:0] tk_line;
 
   input [NRP-1:0] buf_free;
 
-  output                     fill_valid;
-  output [       SLOT_W-1:0] fill_slot;
-  output [  `DVL_FILL_W-1:0] fill_kind;
-  output [       SLOT_W-1:0] fill_buf;
-  output [`DVL_CAUSE_W-1:0]  fill_cause;
-  output                     fill_alloc;
-  output                     fill_merge;
-  output [       SLOT_W-1:0] merge_buf;
-  output [          NRP-1:0] alloc_onehot_buf;
+  output fill_valid;
+  output [SLOT_W-1:0] fill_slot;
+  output [`DVL_FILL_W-1:0] fill_kind;
+  output [SLOT_W-1:0] fill_buf;
+  output [`DVL_CAUSE_W-1:0] fill_cause;
+  output fill_alloc;
+  output fill_merge;
+  output [SLOT_W-1:0] merge_buf;
+  output [NRP-1:0] alloc_onehot_buf;
 
-  output              ld_ar_valid;
-  input               ld_ar_ready;
-  output [ TRK_W-1:0] ld_ar_id;
+  output ld_ar_valid;
+  input ld_ar_ready;
+  output [TRK_W-1:0] ld_ar_id;
   output [LINE_W-1:0] ld_ar_line;
 
-  input               ld_r_valid;
-  input               ld_r_ready;
-  input  [ TRK_W-1:0] ld_r_id;
-  output              beat_valid;
+  input ld_r_valid;
+  input ld_r_ready;
+  input [TRK_W-1:0] ld_r_id;
+  output beat_valid;
   output [SLOT_W-1:0] beat_buf;
   output [BEAT_W-1:0] beat_index;
-  output              beat_last;
+  output beat_last;
 
   output busy;
 
@@ -165,52 +165,52 @@ module dvl_trk_match #(
   endfunction
 
   // tracker table
-  reg  [       NTRK-1:0] trk_valid_reg;
-  reg  [       NTRK-1:0] trk_nomerge_reg;
-  reg  [NTRK*LINE_W-1:0] trk_line_reg;
-  reg  [NTRK*SLOT_W-1:0] trk_buf_reg;
-  reg  [NTRK*BEAT_W-1:0] trk_beats_reg;
+  reg [NTRK-1:0] trk_valid_reg;
+  reg [NTRK-1:0] trk_nomerge_reg;
+  reg [NTRK*LINE_W-1:0] trk_line_reg;
+  reg [NTRK*SLOT_W-1:0] trk_buf_reg;
+  reg [NTRK*BEAT_W-1:0] trk_beats_reg;
 
   // input skid entry
-  reg                    in_valid_reg;
-  reg                    in_valid_next;
-  reg                    in_dead_reg;
-  reg                    in_dead_next;
-  reg  [      AGE_W-1:0] in_age_reg;
-  reg  [     SLOT_W-1:0] in_slot_reg;
-  reg  [`DVL_FILL_W-1:0] in_fill_reg;
-  reg  [`DVL_CAUSE_W-1:0] in_cause_reg;
-  reg  [     LINE_W-1:0] in_line_reg;
-  reg                    tk_ready_reg;
+  reg in_valid_reg;
+  reg in_valid_next;
+  reg in_dead_reg;
+  reg in_dead_next;
+  reg [AGE_W-1:0] in_age_reg;
+  reg [SLOT_W-1:0] in_slot_reg;
+  reg [`DVL_FILL_W-1:0] in_fill_reg;
+  reg [`DVL_CAUSE_W-1:0] in_cause_reg;
+  reg [LINE_W-1:0] in_line_reg;
+  reg tk_ready_reg;
 
   // m1
-  reg                    m1_valid_reg;
-  reg                    m1_valid_next;
-  reg                    m1_dead_reg;
-  reg                    m1_dead_next;
-  reg  [      AGE_W-1:0] m1_age_reg;
-  reg  [      AGE_W-1:0] m1_age_next;
-  reg  [     SLOT_W-1:0] m1_slot_reg;
-  reg  [     SLOT_W-1:0] m1_slot_next;
-  reg  [`DVL_FILL_W-1:0] m1_fill_reg;
-  reg  [`DVL_FILL_W-1:0] m1_fill_next;
-  reg  [`DVL_CAUSE_W-1:0] m1_cause_reg;
-  reg  [`DVL_CAUSE_W-1:0] m1_cause_next;
-  reg  [     LINE_W-1:0] m1_line_reg;
-  reg  [     LINE_W-1:0] m1_line_next;
+  reg m1_valid_reg;
+  reg m1_valid_next;
+  reg m1_dead_reg;
+  reg m1_dead_next;
+  reg [AGE_W-1:0] m1_age_reg;
+  reg [AGE_W-1:0] m1_age_next;
+  reg [SLOT_W-1:0] m1_slot_reg;
+  reg [SLOT_W-1:0] m1_slot_next;
+  reg [`DVL_FILL_W-1:0] m1_fill_reg;
+  reg [`DVL_FILL_W-1:0] m1_fill_next;
+  reg [`DVL_CAUSE_W-1:0] m1_cause_reg;
+  reg [`DVL_CAUSE_W-1:0] m1_cause_next;
+  reg [LINE_W-1:0] m1_line_reg;
+  reg [LINE_W-1:0] m1_line_next;
 
   // m2
-  reg                    m2_valid_reg;
-  reg                    m2_valid_next;
-  reg                    m2_dead_reg;
-  reg                    m2_dead_next;
-  reg  [      AGE_W-1:0] m2_age_reg;
-  reg  [     SLOT_W-1:0] m2_slot_reg;
-  reg  [`DVL_FILL_W-1:0] m2_fill_reg;
-  reg  [`DVL_CAUSE_W-1:0] m2_cause_reg;
-  reg  [     LINE_W-1:0] m2_line_reg;
-  reg                    m2_hit_reg;
-  reg  [      TRK_W-1:0] m2_trk_reg;
+  reg m2_valid_reg;
+  reg m2_valid_next;
+  reg m2_dead_reg;
+  reg m2_dead_next;
+  reg [AGE_W-1:0] m2_age_reg;
+  reg [SLOT_W-1:0] m2_slot_reg;
+  reg [`DVL_FILL_W-1:0] m2_fill_reg;
+  reg [`DVL_CAUSE_W-1:0] m2_cause_reg;
+  reg [LINE_W-1:0] m2_line_reg;
+  reg m2_hit_reg;
+  reg [TRK_W-1:0] m2_trk_reg;
 
   wire tk_take = tk_valid && tk_ready_reg;
   wire tk_dead = (tk_fill == `DVL_FILL_DEAD) || (s_flush_valid && age_younger(tk_age, s_flush_age));
@@ -268,45 +268,45 @@ module dvl_trk_match #(
   // input skid and m1
   always @* begin
     in_valid_next = in_valid_reg;
-    in_dead_next = in_dead_reg || in_kill;
+    in_dead_next  = in_dead_reg || in_kill;
     m1_valid_next = m1_valid_reg;
-    m1_dead_next = m1_dead_reg || m1_kill;
-    m1_age_next = m1_age_reg;
-    m1_slot_next = m1_slot_reg;
-    m1_fill_next = m1_fill_reg;
+    m1_dead_next  = m1_dead_reg || m1_kill;
+    m1_age_next   = m1_age_reg;
+    m1_slot_next  = m1_slot_reg;
+    m1_fill_next  = m1_fill_reg;
     m1_cause_next = m1_cause_reg;
-    m1_line_next = m1_line_reg;
+    m1_line_next  = m1_line_reg;
     if (!m1_valid_reg || m2_take) begin
       if (in_valid_reg) begin
         in_valid_next = 1'b0;
         m1_valid_next = 1'b1;
-        m1_dead_next = in_dead_reg || in_kill;
-        m1_age_next = in_age_reg;
-        m1_slot_next = in_slot_reg;
-        m1_fill_next = in_fill_reg;
+        m1_dead_next  = in_dead_reg || in_kill;
+        m1_age_next   = in_age_reg;
+        m1_slot_next  = in_slot_reg;
+        m1_fill_next  = in_fill_reg;
         m1_cause_next = in_cause_reg;
-        m1_line_next = in_line_reg;
+        m1_line_next  = in_line_reg;
       end else begin
         m1_valid_next = tk_take;
-        m1_dead_next = tk_dead;
-        m1_age_next = tk_age;
-        m1_slot_next = tk_slot;
-        m1_fill_next = tk_fill;
+        m1_dead_next  = tk_dead;
+        m1_age_next   = tk_age;
+        m1_slot_next  = tk_slot;
+        m1_fill_next  = tk_fill;
         m1_cause_next = tk_cause;
-        m1_line_next = tk_line;
+        m1_line_next  = tk_line;
       end
     end else if (tk_take) begin
       in_valid_next = 1'b1;
-      in_dead_next = tk_dead;
+      in_dead_next  = tk_dead;
     end
   end
 
   always @* begin
     m2_valid_next = m2_valid_reg;
-    m2_dead_next = m2_dead;
+    m2_dead_next  = m2_dead;
     if (m2_take) begin
       m2_valid_next = 1'b1;
-      m2_dead_next = m1_dead_reg || m1_kill;
+      m2_dead_next  = m1_dead_reg || m1_kill;
     end else if (m2_done) begin
       m2_valid_next = 1'b0;
     end

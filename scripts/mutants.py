@@ -205,10 +205,12 @@ def apply(row, rtl_copy):
     with open(path) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
-    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
+    # white space inside a line is not compared, so reformatting never loses a row
+    old = " ".join(row["old"].split())
+    if not (0 <= index < len(lines) and " ".join(lines[index].split()) == old):
         # the line moved since the draw: take the copy of its text nearest to where it was
         matches = sorted((abs(number - index), number) for number, text in enumerate(lines)
-                         if text.strip() == row["old"])
+                         if " ".join(text.split()) == old)
         if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
             return None
         index = matches[0][1]
