@@ -253,9 +253,8 @@ def run(args):
         if not regress.build(fields[0], rtl_copy, os.path.join(work, "tb"), os.path.join(work, "build.log"),
                              unit=unit, tb_flags=args.tb_flags):
             return "error", f"does not build (log {work}/build.log), the row leaves the table"
-        binary = os.path.join(work, "tb", "V" + (regress.UNITS[unit][1] if unit else "dvl_tb_top"))
-        status, detail, _ = regress.run(binary, fields[1], fields[2], fields[3:],
-                                        os.path.join(work, "test.log"), args.timeout)
+        status, detail, _ = regress.run(regress.binary(os.path.join(work, "tb"), unit), fields[1], fields[2],
+                                        fields[3:], os.path.join(work, "test.log"), args.timeout)
         outcome = {"pass": "survived", "fail": "killed", "crash": "killed", "timeout": "error"}[status]
         detail = detail or "test passed"
         if status == "timeout":
@@ -295,9 +294,7 @@ def run(args):
 
 def prove(args):
     # equivalence of each row's mutant with the design, by eqy on the row's module alone
-    params = []
-    with open(os.path.join(args.rtl, f"dvl_{args.config}.f")) as handle:
-        params = [line.strip() for line in handle if line.startswith("-G")]
+    params = regress.config_params(args.rtl, args.config)
     rows = [row for row in read_table(args.table)
             if (row["id"] in args.ids if args.ids else row["waiver"].startswith(EQUIVALENT))]
     failed = 0

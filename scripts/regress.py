@@ -32,16 +32,22 @@ UNITS = {
 }
 
 
+def config_params(rtl, config):
+    # the -G lines of a build's parameter file
+    with open(os.path.join(rtl, f"dvl_{config}.f")) as handle:
+        return [line.strip() for line in handle if line.startswith("-G")]
+
+
+def binary(tb_dir, unit=None):
+    return os.path.join(tb_dir, "V" + (UNITS[unit][1] if unit else "dvl_tb_top"))
+
+
 def build(config, rtl, tb_dir, log_path, unit=None, tb_flags=""):
     if unit is None:
         command = ["make", "--no-print-directory", "tb", f"CFG={config}", f"RTL={rtl}", f"TB_DIR={tb_dir}",
                    f"TB_FLAGS={tb_flags}"]
-        top = "dvl_tb_top"
     else:
         file_list, top = UNITS[unit]
-        params = []
-        with open(os.path.join(rtl, f"dvl_{config}.f")) as handle:
-            params = [line.strip() for line in handle if line.startswith("-G")]
         # the unit's file list with its rtl entries taken from the rtl folder given, which may be a copy
         base = os.path.dirname(os.path.abspath(file_list))
         home_rtl = os.path.abspath("rtl")
@@ -61,10 +67,11 @@ def build(config, rtl, tb_dir, log_path, unit=None, tb_flags=""):
         with open(local_list, "w") as out:
             out.write("\n".join(entries) + "\n")
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "-j", "0", "--top-module", top, "-f", local_list, "--Mdir", tb_dir, "-o", "V" + top] + params
+                   "-j", "0", "--top-module", top, "-f", local_list, "--Mdir", tb_dir, "-o", "V" + top]
+        command += config_params(rtl, config)
     with open(log_path, "w") as log:
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
-    return result.returncode == 0 and os.access(os.path.join(tb_dir, "V" + top), os.X_OK)
+    return result.returncode == 0 and os.access(binary(tb_dir, unit), os.X_OK)
 
 
 def last_line(log_path):
@@ -158,8 +165,7 @@ def main():
         key = target(fields)
         if not built[key]:
             return "fail", "build failed", 0.0
-        binary = os.path.join(tb_dir(key), "V" + (UNITS[key[1]][1] if key[1] else "dvl_tb_top"))
-        return run(binary, fields[1], fields[2], fields[3:], log_path, args.timeout)
+        return run(binary(tb_dir(key), key[1]), fields[1], fields[2], fields[3:], log_path, args.timeout)
 
     passed = failed = known_count = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
