@@ -71,6 +71,10 @@ module dvl_stb #(
     st_b_ready,
     st_b_err,
 
+    st_wdone_valid,
+    st_wdone_line,
+    st_wdone_two,
+
     st_cpl_valid,
     st_cpl_ready,
     st_cpl_age,
@@ -141,6 +145,11 @@ module dvl_stb #(
   input st_b_err;
 
   // completion
+  // the lines of a write whose response arrived
+  output st_wdone_valid;
+  output [LINE_W-1:0] st_wdone_line;
+  output st_wdone_two;
+
   output st_cpl_valid;
   input st_cpl_ready;
   output [AGE_W-1:0] st_cpl_age;
@@ -328,6 +337,8 @@ module dvl_stb #(
   reg [VL_W-1:0] txn_elem_reg;
   reg [63:0] txn_vaddr_reg;
   reg txn_last_reg;
+  reg [LINE_W-1:0] txn_line_reg;
+  reg txn_two_reg;
 
   // completion
   reg cpl_valid_reg;
@@ -368,6 +379,10 @@ module dvl_stb #(
 
   assign st_b_ready = txn_valid_reg && !cpl_valid_reg;
   wire b_take = st_b_valid && st_b_ready;
+
+  assign st_wdone_valid = b_take;
+  assign st_wdone_line = txn_line_reg;
+  assign st_wdone_two = txn_two_reg;
 
   reg cpl_set;
   reg [1:0] cpl_status_next;
@@ -545,6 +560,8 @@ module dvl_stb #(
       txn_elem_reg  <= lb_ni_reg ? lb_cur_elem_reg : lb_elem_reg;
       txn_vaddr_reg <= lb_ni_reg ? lb_cur_vaddr_reg : lb_vaddr_reg;
       txn_last_reg  <= lb_last_reg && (!lb_ni_reg || cur_final);
+      txn_line_reg  <= lb_line_reg;
+      txn_two_reg   <= st_aw_two;
     end
 
     if (cpl_set) begin

@@ -366,6 +366,9 @@ module dvl_top #(
   wire [            VL_W-1:0] st_cpl_vstart;
   wire [                63:0] st_cpl_tval;
   wire                        st_done;
+  wire                        st_wdone_valid;
+  wire [LINE_W-1:0]           st_wdone_line;
+  wire                        st_wdone_two;
 
   // write channel between stb and axi
   wire                        st_aw_valid;
@@ -776,6 +779,9 @@ module dvl_top #(
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
       .st_done(st_done),
+      .st_wdone_valid(st_wdone_valid),
+      .st_wdone_line(st_wdone_line),
+      .st_wdone_two(st_wdone_two),
       .slot_alloc_valid(slot_alloc_valid),
       .slot_alloc_ready(slot_alloc_ready),
       .slot_tail(slot_tail),
@@ -960,6 +966,9 @@ module dvl_top #(
       .st_b_valid(st_b_valid),
       .st_b_ready(st_b_ready),
       .st_b_err(st_b_err),
+      .st_wdone_valid(st_wdone_valid),
+      .st_wdone_line(st_wdone_line),
+      .st_wdone_two(st_wdone_two),
       .st_cpl_valid(st_cpl_valid),
       .st_cpl_ready(st_cpl_ready),
       .st_cpl_age(st_cpl_age),

@@ -30,6 +30,9 @@ module dvl_trk #(
     cancel_valid,
     cancel_age,
     st_done,
+    st_wdone_valid,
+    st_wdone_line,
+    st_wdone_two,
 
     slot_alloc_valid,
     slot_alloc_ready,
@@ -108,6 +111,9 @@ module dvl_trk #(
   input [AGE_W-1:0] cancel_age;
   /* verilator lint_on UNUSEDSIGNAL */
   input st_done;
+  input st_wdone_valid;
+  input [LINE_W-1:0] st_wdone_line;
+  input st_wdone_two;
 
   input slot_alloc_valid;
   output slot_alloc_ready;
@@ -507,5 +513,10 @@ module dvl_trk #(
   );
 
   assign idle = (head_reg == tail_reg) && !match_busy;
+
+  // the written lines narrow the store no-merge event, which is still taken whole from st_done
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_wdone = &{1'b0, st_wdone_valid, st_wdone_line, st_wdone_two};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
