@@ -71,6 +71,7 @@ module dvl_agen #(
     slot_pl_elem,
     slot_pl_ofs,
     slot_pl_map,
+    slot_pl_beats,
     slot_pl_count,
     slot_pl_vline,
 
@@ -166,6 +167,7 @@ module dvl_agen #(
   output [VL_W-1:0] slot_pl_elem;
   output [5:0] slot_pl_ofs;
   output [MAP_W-1:0] slot_pl_map;
+  output [BEATS-1:0] slot_pl_beats;
   output [COUNT_W-1:0] slot_pl_count;
   output [63:6] slot_pl_vline;
 
@@ -346,6 +348,21 @@ module dvl_agen #(
   assign slot_pl_elem = ld_req_elem;
   assign slot_pl_ofs = ld_req_ofs;
   assign slot_pl_map = ld_req_map;
+
+  // beats with an active byte, where an empty map still gives beat 0 so the head closes the slot
+  reg [BEATS-1:0] map_beats;
+  integer beat_index;
+
+  always @* begin
+    for (beat_index = 0; beat_index < BEATS; beat_index = beat_index + 1) begin
+      map_beats[beat_index] = |ld_req_map[beat_index*BEAT_BYTES+:BEAT_BYTES];
+    end
+    if (map_beats == {BEATS{1'b0}}) begin
+      map_beats[0] = 1'b1;
+    end
+  end
+
+  assign slot_pl_beats = map_beats;
   assign slot_pl_count = ld_req_count;
   assign slot_pl_vline = ld_req_vaddr[63:6];
 

@@ -46,6 +46,7 @@ module dvl_ldal #(
     wb_err,
     wb_cause,
     wb_beat,
+    wb_err_ofs,
     wb_beat_last,
     wb_data,
     wb_pl_last,
@@ -109,6 +110,7 @@ module dvl_ldal #(
   input wb_err;
   input [`DVL_CAUSE_W-1:0] wb_cause;
   input [BEAT_W-1:0] wb_beat;
+  input [5:0] wb_err_ofs;
   input wb_beat_last;
   input [AXI_DATA_W-1:0] wb_data;
   input wb_pl_last;
@@ -754,7 +756,7 @@ module dvl_ldal #(
 
   assign idle = !(|wbq_valid_reg) && !i_valid_reg && !lwr_busy && !carry_valid_reg && !cancel_valid_reg;
 
-  wire unused_ok = &{1'b0, wb_pl_kind, end_index[WD_W-1:3], beat_wide[11:6], data_twice[AXI_DATA_W-1:0],
+  wire unused_ok = &{1'b0, wb_pl_kind, wb_err_ofs, end_index[WD_W-1:3], beat_wide[11:6], data_twice[AXI_DATA_W-1:0],
       map_twice[BB-1:0], fault_bytes[SP_W-1], error_elem[SP_W-1:VL_W], beat_end[SP_W-1],
       cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1], vstart_bytes[SP_W-1], beat_start[SP_W-1]};
 

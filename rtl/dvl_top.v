@@ -172,6 +172,7 @@ module dvl_top #(
   localparam SLOT_W = $clog2(NRP);
   localparam TRK_W = AXI_ID_W;
   localparam SQ_W = (SQ_DEPTH > 1) ? $clog2(SQ_DEPTH) : 1;
+  localparam BEATS = 512 / AXI_DATA_W;
   localparam BEAT_W = (AXI_DATA_W < 512) ? $clog2(512 / AXI_DATA_W) : 1;
   localparam LINE_W = PA_W - 6;
   localparam SIG_IDX_W = $clog2(SIG_W);
@@ -230,6 +231,7 @@ module dvl_top #(
   wire [            VL_W-1:0] slot_pl_elem;
   wire [                 5:0] slot_pl_ofs;
   wire [           MAP_W-1:0] slot_pl_map;
+  wire [           BEATS-1:0] slot_pl_beats;
   wire [         COUNT_W-1:0] slot_pl_count;
   wire [                63:6] slot_pl_vline;
 
@@ -322,6 +324,7 @@ module dvl_top #(
   wire                        wb_err;
   wire [    `DVL_CAUSE_W-1:0] wb_cause;
   wire [          BEAT_W-1:0] wb_beat;
+  wire [                 5:0] wb_err_ofs;
   wire                        wb_beat_last;
   wire [      AXI_DATA_W-1:0] wb_data;
   wire                        wb_pl_last;
@@ -600,6 +603,7 @@ module dvl_top #(
       .slot_pl_elem(slot_pl_elem),
       .slot_pl_ofs(slot_pl_ofs),
       .slot_pl_map(slot_pl_map),
+      .slot_pl_beats(slot_pl_beats),
       .slot_pl_count(slot_pl_count),
       .slot_pl_vline(slot_pl_vline),
       .ldreq_valid(ldreq_valid),
@@ -790,6 +794,7 @@ module dvl_top #(
       .slot_pl_elem(slot_pl_elem),
       .slot_pl_ofs(slot_pl_ofs),
       .slot_pl_map(slot_pl_map),
+      .slot_pl_beats(slot_pl_beats),
       .slot_pl_count(slot_pl_count),
       .slot_pl_vline(slot_pl_vline),
       .tk_valid(tk_valid),
@@ -818,6 +823,7 @@ module dvl_top #(
       .wb_err(wb_err),
       .wb_cause(wb_cause),
       .wb_beat(wb_beat),
+      .wb_err_ofs(wb_err_ofs),
       .wb_beat_last(wb_beat_last),
       .wb_data(wb_data),
       .wb_pl_last(wb_pl_last),
@@ -873,6 +879,7 @@ module dvl_top #(
       .wb_err(wb_err),
       .wb_cause(wb_cause),
       .wb_beat(wb_beat),
+      .wb_err_ofs(wb_err_ofs),
       .wb_beat_last(wb_beat_last),
       .wb_data(wb_data),
       .wb_pl_last(wb_pl_last),

@@ -42,6 +42,7 @@ module dvl_trk #(
     slot_pl_elem,
     slot_pl_ofs,
     slot_pl_map,
+    slot_pl_beats,
     slot_pl_count,
     slot_pl_vline,
 
@@ -73,6 +74,7 @@ module dvl_trk #(
     wb_err,
     wb_cause,
     wb_beat,
+    wb_err_ofs,
     wb_beat_last,
     wb_data,
     wb_pl_last,
@@ -123,6 +125,7 @@ module dvl_trk #(
   input [VL_W-1:0] slot_pl_elem;
   input [5:0] slot_pl_ofs;
   input [MAP_W-1:0] slot_pl_map;
+  input [BEATS-1:0] slot_pl_beats;
   input [COUNT_W-1:0] slot_pl_count;
   input [63:6] slot_pl_vline;
 
@@ -159,6 +162,7 @@ module dvl_trk #(
   output wb_err;
   output [`DVL_CAUSE_W-1:0] wb_cause;
   output [BEAT_W-1:0] wb_beat;
+  output [5:0] wb_err_ofs;
   output wb_beat_last;
   output [AXI_DATA_W-1:0] wb_data;
   output wb_pl_last;
@@ -234,18 +238,16 @@ module dvl_trk #(
     end
   endfunction
 
-  // active beats of a new slot, where an empty map still gives one item at beat 0 to close the slot
-  reg [BEATS-1:0] alloc_beats;
-  integer k;
+  wire [BEATS-1:0] alloc_beats = slot_pl_beats;
 
-  always @* begin
-    for (k = 0; k < BEATS; k = k + 1) begin
-      alloc_beats[k] = |slot_pl_map[k*BEAT_BYTES+:BEAT_BYTES];
+  // an error covers its whole beat
+  generate
+    if (BEATS > 1) begin : g_err_ofs
+      assign wb_err_ofs = {wb_beat, {(6 - BEAT_W) {1'b0}}};
+    end else begin : g_err_ofs_one
+      assign wb_err_ofs = 6'd0;
     end
-    if (alloc_beats == {BEATS{1'b0}}) begin
-      alloc_beats[0] = 1'b1;
-    end
-  end
+  endgenerate
 
   assign slot_alloc_ready = ready_reg && !occupancy[SLOT_W];
   assign slot_tail = tail_reg[SLOT_W-1:0];

@@ -46,6 +46,7 @@ module dvl_trk_tb #(
   logic [        VL_W-1:0] slot_pl_elem;
   logic [             5:0] slot_pl_ofs;
   logic [       MAP_W-1:0] slot_pl_map;
+  logic [       BEATS-1:0] slot_pl_beats;
   logic [     COUNT_W-1:0] slot_pl_count;
   logic [            63:6] slot_pl_vline;
   logic                    tk_valid;
@@ -74,6 +75,7 @@ module dvl_trk_tb #(
   logic                    wb_err;
   logic [`DVL_CAUSE_W-1:0] wb_cause;
   logic [      BEAT_W-1:0] wb_beat;
+  logic [             5:0] wb_err_ofs;
   logic                    wb_beat_last;
   logic [  AXI_DATA_W-1:0] wb_data;
   logic                    wb_pl_last;
@@ -122,6 +124,7 @@ module dvl_trk_tb #(
       .slot_pl_elem(slot_pl_elem),
       .slot_pl_ofs(slot_pl_ofs),
       .slot_pl_map(slot_pl_map),
+      .slot_pl_beats(slot_pl_beats),
       .slot_pl_count(slot_pl_count),
       .slot_pl_vline(slot_pl_vline),
       .tk_valid(tk_valid),
@@ -150,6 +153,7 @@ module dvl_trk_tb #(
       .wb_err(wb_err),
       .wb_cause(wb_cause),
       .wb_beat(wb_beat),
+      .wb_err_ofs(wb_err_ofs),
       .wb_beat_last(wb_beat_last),
       .wb_data(wb_data),
       .wb_pl_last(wb_pl_last),
@@ -295,6 +299,16 @@ module dvl_trk_tb #(
     end
   endfunction
 
+  // the agen's beat mask of a byte map, beat 0 for an empty one
+  function automatic logic [BEATS-1:0] beat_mask(logic [MAP_W-1:0] map);
+    int list[$];
+    logic [BEATS-1:0] mask = '0;
+    active_beats(map, list);
+    foreach (list[n]) mask[list[n]] = 1'b1;
+    if (mask == '0) mask[0] = 1'b1;
+    return mask;
+  endfunction
+
   function automatic logic [MAP_W-1:0] random_map();
     logic [MAP_W-1:0] map;
     int lo;
@@ -345,6 +359,7 @@ module dvl_trk_tb #(
     slot_pl_elem <= '0;
     slot_pl_ofs <= '0;
     slot_pl_map <= '0;
+    slot_pl_beats <= '0;
     slot_pl_count <= '0;
     slot_pl_vline <= '0;
     tk_valid <= 1'b0;
@@ -661,6 +676,7 @@ module dvl_trk_tb #(
           slot_pl_elem <= s.elem;
           slot_pl_ofs <= s.ofs;
           slot_pl_map <= s.map;
+          slot_pl_beats <= beat_mask(s.map);
           slot_pl_count <= s.count;
           slot_pl_vline <= s.vline;
         end
