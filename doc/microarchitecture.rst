@@ -192,10 +192,123 @@ Replay slot payload
      - flat elements covered from ``elem``, inactive ones included
    * - ``vline``
      - virtual address of the line, bits 63 to 6
+   * - ``eew``
+     - data element width of the op, log2 bytes
+   * - ``emap``
+     - 1 when ``map`` holds element entries, 0 when it is a byte mask
 
 A run never spans a page, and the elements of one slot lie in
 non-decreasing beat order, so a beat error always falls after every element
 written from earlier beats.
+
+Address generation
+------------------
+
+``dvl_agen`` holds a load side and a store side, each with two generators.
+The line walker (``dvl_agen_gen``) takes the contiguous modes: unit-stride,
+fault-only-first, whole-register and mask ops, and unmasked unit-stride
+segment ops. It walks the op's byte range one line per cycle and sends a
+byte mask. The element generator (``dvl_agen_elem``) takes strided and
+indexed ops of every field count and masked unit-stride segment ops, which
+it treats as strided with a stride of NF x EB. Only one of the two
+generators of a side holds ops at a time, so an op of the other kind waits
+until the busy one has drained. Ops of the same kind follow each other
+without a gap.
+
+Element generator pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - S0
+     - takes the op and, for a strided op with vstart > 0, forms
+       rs1 + vstart x rs2 by shift and add, one bit of vstart per cycle
+   * - SEQ
+     - issues one group per cycle: NADDR consecutive flat elements, or up
+       to NADDR fields of one segment. Strided groups add multiples of the
+       stride (stride, 2 x stride, 3 x stride) to an accumulator that
+       advances by NADDR x stride. Indexed groups take their indices from
+       the head index row, zero-extended. A group waits for its mask row
+       and index row
+   * - A1
+     - one 64-bit add per element: accumulator and multiple, or base and
+       index. For indexed segment ops SEQ adds the field offset f x EB to
+       rs1, so A1 adds the index to that
+   * - A2
+     - misalignment check, and the link of each element to the previous
+       active element of the op (same line, and for loads a beat not below
+       its beat, for stores an offset at or above its last byte + 1)
+   * - queue
+     - two groups, so the ready path into A2 is a registered count
+   * - run builder
+     - closes at most one run per cycle and opens the next, see below
+   * - request
+     - one request register in front of the TLB port and the slot ring
+
+An indexed op whose index row is narrower than NADDR indices (one lane with
+64-bit indices) uses groups of as many elements as one row holds.
+
+Mask and index rows are read on lane port A through a small row stream per
+kind (two mask rows and four index rows in flight or buffered). A stream
+reads the rows of the op in SEQ and then those of the op in S0, so the next
+op's first rows are present when it reaches SEQ. Rows that an op leaves
+unused, because it ended early or was stopped, are dropped by count ahead
+of the next op's first row.
+
+Runs
+~~~~
+
+A run is a set of consecutive flat elements that becomes one line request.
+It starts at an active element and ends at its last active element, so
+``count`` covers the masked-off elements between them. A run ends before
+the next active element when:
+
+* the element lies in another line,
+* on a load, its beat is lower than the previous active element's beat,
+* on a store, its first byte is not above the last byte of the previous
+  active element (repeated, overlapping or descending addresses),
+* the run already spans RUN_MAX flat elements, or
+* the element is misaligned.
+
+A misaligned active element closes the open run and is sent as a MISALIGN
+request with the last flag, after every active element below it has been
+requested. Elements are aligned or trap, so no element crosses a line. The
+rules for the store side make each store run rise strictly in address, so
+``vaddr`` is its lowest byte and ``vend`` its highest. A store with
+descending addresses is therefore sent one element per request.
+
+The run builder keeps the open run and a position in the head group. In
+one cycle it finds the first break at or after that position, sends the
+open run together with the elements before the break, and opens the next
+run from the break up to the second break. A group in which every active
+element lies in its own line is thus taken at one element per cycle. When
+the open run is empty (at the start of an op), the first active element
+starts a run without sending anything, and the first break closes it in the
+same cycle, so consecutive ops leave no gap.
+
+Every op ends with exactly one last slot. The last run of the op carries the
+last flag. An op with no active element sends an END slot with ``elem``
+equal to its evl in flat elements. A load stopped by a translation fault, a
+fault cancellation or a flush sends an END slot (dead after a flush) if its
+last slot is not yet out. Translation prefetch is used only by the line
+walker.
+
+Gather rate
+~~~~~~~~~~~
+
+For a random 32-bit gather every element is its own run, and the run builder
+sends one line request per cycle. The address side runs ahead of it at
+NADDR elements per cycle in the server build, an index row holds 16
+indices, and the index stream keeps up to four rows, so a row read is needed
+every 16 cycles. The generator therefore supplies 1 element per cycle in the
+server build, above the required 0.8, with the tracker budget (64 trackers
+held about 64 cycles) as the bound downstream. The edge build supplies 1
+element per cycle against a port limit of 0.25 lines per cycle (four beats a
+line). These figures come from the pipeline structure and have not been
+measured by a performance test.
 
 Tracker match
 -------------

@@ -74,6 +74,8 @@ module dvl_agen #(
     slot_pl_beats,
     slot_pl_count,
     slot_pl_vline,
+    slot_pl_eew,
+    slot_pl_emap,
 
     ldreq_valid,
     ldreq_ready,
@@ -170,6 +172,8 @@ module dvl_agen #(
   output [BEATS-1:0] slot_pl_beats;
   output [COUNT_W-1:0] slot_pl_count;
   output [63:6] slot_pl_vline;
+  output [1:0] slot_pl_eew;
+  output slot_pl_emap;
 
   // load requests
   output ldreq_valid;
@@ -211,32 +215,59 @@ module dvl_agen #(
 
   localparam MROWS = 4;
   localparam MCNT_W = 3;
-  localparam ORDER_DEPTH = 2 * MROWS;
-  localparam ORDER_W = $clog2(ORDER_DEPTH);
+  localparam MASK_ROWS = 2;
+  localparam INDEX_ROWS = 4;
+  localparam HELD_W = 4;
+  localparam DIR_ROWS = (MASK_ROWS + INDEX_ROWS > MROWS) ? MASK_ROWS + INDEX_ROWS : MROWS;
+  localparam ORDER_W = $clog2(2 * DIR_ROWS);
+  localparam ORDER_DEPTH = 1 << ORDER_W;
   localparam ST_TAG_W = SQ_W + 1;
+  localparam ENTRY_W = 7;
+  localparam BEAT_LOG = $clog2(BEAT_BYTES);
+
+  // contiguous ops go to the line walker, the rest to the element generator, one kind in flight at a time
+  wire ld_contig = (ld_op_mode == `DVL_MODE_UNIT || ld_op_mode ==
+  `DVL_MODE_WHOLE
+  || ld_op_mode == `DVL_MODE_MASK || ld_op_mode == `DVL_MODE_FF) && (ld_op_vm || ld_op_nf == 3'd0);
+  wire st_contig = (st_op_mode == `DVL_MODE_UNIT || st_op_mode ==
+  `DVL_MODE_WHOLE
+  || st_op_mode == `DVL_MODE_MASK) && (st_op_vm || st_op_nf == 3'd0);
 
   // load generator
-  wire                  ld_mrd_valid;
-  wire                  ld_mrd_ready;
-  wire [    PREG_W-1:0] ld_mrd_preg;
-  wire [     ROW_W-1:0] ld_mrd_row;
-  wire                  ld_mrsp_valid;
-  wire [    MCNT_W-1:0] ld_mask_held;
-  wire                  ld_req_valid;
-  wire                  ld_req_ready;
-  wire [     AGE_W-1:0] ld_req_age;
-  wire                  ld_req_tag;
+  wire ld_mrd_valid;
+  wire ld_mrd_ready;
+  wire [PREG_W-1:0] ld_mrd_preg;
+  wire [ROW_W-1:0] ld_mrd_row;
+  wire ld_mrsp_valid;
+  wire [MCNT_W-1:0] ld_mask_held;
+  wire ld_line_op_ready;
+  wire ld_req_valid;
+  wire ld_req_ready;
+  wire [AGE_W-1:0] ld_req_age;
+  wire ld_req_tag;
   wire [`DVL_REQ_W-1:0] ld_req_kind;
-  wire                  ld_req_last;
-  wire                  ld_req_dead;
-  wire [          63:0] ld_req_vaddr;
-  wire [          63:0] ld_req_vend;
-  wire [      VL_W-1:0] ld_req_elem;
-  wire [           5:0] ld_req_ofs;
-  wire [     MAP_W-1:0] ld_req_map;
-  wire [   COUNT_W-1:0] ld_req_count;
-  wire                  ld_req_page_enter;
-  wire                  ld_busy;
+  wire ld_req_last;
+  wire ld_req_dead;
+  wire [63:0] ld_req_vaddr;
+  wire [63:0] ld_req_vend;
+  wire [VL_W-1:0] ld_req_elem;
+  wire [5:0] ld_req_ofs;
+  wire [MAP_W-1:0] ld_req_map;
+  wire [COUNT_W-1:0] ld_req_count;
+  wire ld_req_page_enter;
+  wire [1:0] ld_req_eew;
+  wire ld_busy;
+  wire ld_line_valid;
+  wire [AGE_W-1:0] ld_line_age;
+  wire [`DVL_REQ_W-1:0] ld_line_kind;
+  wire ld_line_last;
+  wire ld_line_dead;
+  wire [63:0] ld_line_vaddr;
+  wire [VL_W-1:0] ld_line_elem;
+  wire [5:0] ld_line_ofs;
+  wire [MAP_W-1:0] ld_line_map;
+  wire [COUNT_W-1:0] ld_line_count;
+  wire [1:0] ld_line_eew;
 
   dvl_agen_gen #(
       .VLEN(VLEN),
@@ -270,8 +301,8 @@ module dvl_agen #(
       .stop_age(ld_fault_age),
       .stop2_valid(cancel_valid),
       .stop2_age(cancel_age),
-      .op_valid(ld_start),
-      .op_ready(agen_ld_ready),
+      .op_valid(ld_start && ld_contig),
+      .op_ready(ld_line_op_ready),
       .op_age(ld_op_age),
       .op_tag(1'b0),
       .op_mode(ld_op_mode),
@@ -289,22 +320,133 @@ module dvl_agen #(
       .mrsp_valid(ld_mrsp_valid),
       .mrsp_data(m_lrda_rdata),
       .mask_held(ld_mask_held),
-      .req_valid(ld_req_valid),
+      .req_valid(ld_line_valid),
       .req_ready(ld_req_ready),
-      .req_age(ld_req_age),
+      .req_age(ld_line_age),
       .req_tag(ld_req_tag),
-      .req_kind(ld_req_kind),
-      .req_last(ld_req_last),
-      .req_dead(ld_req_dead),
-      .req_vaddr(ld_req_vaddr),
+      .req_kind(ld_line_kind),
+      .req_last(ld_line_last),
+      .req_dead(ld_line_dead),
+      .req_vaddr(ld_line_vaddr),
       .req_vend(ld_req_vend),
-      .req_elem(ld_req_elem),
-      .req_ofs(ld_req_ofs),
-      .req_map(ld_req_map),
-      .req_count(ld_req_count),
+      .req_elem(ld_line_elem),
+      .req_ofs(ld_line_ofs),
+      .req_map(ld_line_map),
+      .req_count(ld_line_count),
+      .req_eew(ld_line_eew),
       .req_page_enter(ld_req_page_enter),
       .busy(ld_busy)
   );
+
+  // load element generator
+  wire                  ld_elem_op_ready;
+  wire                  ld_elem_rd_valid;
+  wire                  ld_elem_rd_ready;
+  wire [    PREG_W-1:0] ld_elem_rd_preg;
+  wire [     ROW_W-1:0] ld_elem_rd_row;
+  wire                  ld_elem_rsp_valid;
+  wire [    HELD_W-1:0] ld_elem_held;
+  wire                  ld_elem_valid;
+  wire [     AGE_W-1:0] ld_elem_age;
+  wire                  ld_elem_tag;
+  wire [`DVL_REQ_W-1:0] ld_elem_kind;
+  wire                  ld_elem_last;
+  wire                  ld_elem_dead;
+  wire [          63:0] ld_elem_vaddr;
+  wire [          63:0] ld_elem_vend;
+  wire [      VL_W-1:0] ld_elem_elem;
+  wire [           5:0] ld_elem_ofs;
+  wire [     MAP_W-1:0] ld_elem_map;
+  wire [   COUNT_W-1:0] ld_elem_count;
+  wire [           1:0] ld_elem_eew;
+  wire                  ld_elem_busy;
+
+  dvl_agen_elem #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W),
+      .STORE(0),
+      .TAG_W(1),
+      .MASK_ROWS(MASK_ROWS),
+      .INDEX_ROWS(INDEX_ROWS),
+      .HELD_W(HELD_W)
+  ) u_ld_elem (
+      .clk(clk),
+      .rst(rst),
+      .flush_valid(s_flush_valid),
+      .flush_age(s_flush_age),
+      .stop_valid(ld_fault_valid),
+      .stop_age(ld_fault_age),
+      .stop2_valid(cancel_valid),
+      .stop2_age(cancel_age),
+      .op_valid(ld_start && !ld_contig),
+      .op_ready(ld_elem_op_ready),
+      .op_age(ld_op_age),
+      .op_tag(1'b0),
+      .op_mode(ld_op_mode),
+      .op_nf(ld_op_nf),
+      .op_eew(ld_op_eew),
+      .op_ieew(ld_op_ieew),
+      .op_vm(ld_op_vm),
+      .op_evl(ld_op_evl),
+      .op_vstart(ld_op_vstart),
+      .op_base(ld_op_base),
+      .op_stride(ld_op_stride),
+      .op_vs2(ld_op_vs2),
+      .op_v0(ld_op_v0),
+      .rd_valid(ld_elem_rd_valid),
+      .rd_ready(ld_elem_rd_ready),
+      .rd_preg(ld_elem_rd_preg),
+      .rd_row(ld_elem_rd_row),
+      .rsp_valid(ld_elem_rsp_valid),
+      .rsp_data(m_lrda_rdata),
+      .rows_held(ld_elem_held),
+      .req_valid(ld_elem_valid),
+      .req_ready(ld_req_ready),
+      .req_age(ld_elem_age),
+      .req_tag(ld_elem_tag),
+      .req_kind(ld_elem_kind),
+      .req_last(ld_elem_last),
+      .req_dead(ld_elem_dead),
+      .req_vaddr(ld_elem_vaddr),
+      .req_vend(ld_elem_vend),
+      .req_elem(ld_elem_elem),
+      .req_ofs(ld_elem_ofs),
+      .req_map(ld_elem_map),
+      .req_count(ld_elem_count),
+      .req_eew(ld_elem_eew),
+      .busy(ld_elem_busy)
+  );
+
+  assign agen_ld_ready = ld_contig ? ld_line_op_ready && !ld_elem_busy : ld_elem_op_ready && !ld_busy;
+
+  // load requests of whichever generator holds the op
+  assign ld_req_valid = ld_line_valid || ld_elem_valid;
+  assign ld_req_age = ld_elem_valid ? ld_elem_age : ld_line_age;
+  assign ld_req_kind = ld_elem_valid ? ld_elem_kind : ld_line_kind;
+  assign ld_req_last = ld_elem_valid ? ld_elem_last : ld_line_last;
+  assign ld_req_dead = ld_elem_valid ? ld_elem_dead : ld_line_dead;
+  assign ld_req_vaddr = ld_elem_valid ? ld_elem_vaddr : ld_line_vaddr;
+  assign ld_req_elem = ld_elem_valid ? ld_elem_elem : ld_line_elem;
+  assign ld_req_ofs = ld_elem_valid ? ld_elem_ofs : ld_line_ofs;
+  assign ld_req_map = ld_elem_valid ? ld_elem_map : ld_line_map;
+  assign ld_req_count = ld_elem_valid ? ld_elem_count : ld_line_count;
+  assign ld_req_eew = ld_elem_valid ? ld_elem_eew : ld_line_eew;
 
   // translation prefetch ahead of the first line in a page, skipped when that page was the last prefetched
   reg pf_sent_reg;
@@ -313,7 +455,7 @@ module dvl_agen #(
   wire [51:0] pf_page = ld_req_vaddr[63:12] + 52'd1;
 
   // the page that triggered the last prefetch is compared, so the add stays off the ready path
-  wire pf_want = ld_req_valid && ld_req_page_enter && !pf_sent_reg
+  wire pf_want = ld_line_valid && ld_req_page_enter && !pf_sent_reg
       && !(pf_last_valid_reg && pf_last_page_reg == ld_req_vaddr[63:12]);
   wire pf_take = pf_want && ldreq_ready;
   assign ld_req_ready = !pf_want && ldreq_ready && slot_alloc_ready;
@@ -348,14 +490,29 @@ module dvl_agen #(
   assign slot_pl_elem = ld_req_elem;
   assign slot_pl_ofs = ld_req_ofs;
   assign slot_pl_map = ld_req_map;
+  assign slot_pl_eew = ld_req_eew;
+  assign slot_pl_emap = ld_elem_valid;
 
-  // beats with an active byte, where an empty map still gives beat 0 so the head closes the slot
+  // beats with an active byte or element, where an empty map still gives beat 0 so the head closes the slot
   reg [BEATS-1:0] map_beats;
+  reg [ENTRY_W-1:0] map_entry;
+  reg [6:0] entry_beat;
   integer beat_index;
+  integer entry;
 
   always @* begin
+    map_entry  = {ENTRY_W{1'b0}};
+    entry_beat = 7'd0;
     for (beat_index = 0; beat_index < BEATS; beat_index = beat_index + 1) begin
       map_beats[beat_index] = |ld_req_map[beat_index*BEAT_BYTES+:BEAT_BYTES];
+    end
+    if (ld_elem_valid) begin
+      map_beats = {BEATS{1'b0}};
+      for (entry = 0; entry < RUN_MAX; entry = entry + 1) begin
+        map_entry  = ld_req_map[entry*ENTRY_W+:ENTRY_W];
+        entry_beat = {1'b0, map_entry[5:0]} >> BEAT_LOG;
+        if (map_entry[6]) map_beats[entry_beat[BEAT_W-1:0]] = 1'b1;
+      end
     end
     if (map_beats == {BEATS{1'b0}}) begin
       map_beats[0] = 1'b1;
@@ -377,6 +534,20 @@ module dvl_agen #(
   wire st_req_page_enter;
   wire st_req_dead;
   wire st_busy;
+  wire st_elem_busy;
+  wire st_line_op_ready;
+  wire st_line_valid;
+  wire [AGE_W-1:0] st_line_age;
+  wire [ST_TAG_W-1:0] st_line_tag;
+  wire [`DVL_REQ_W-1:0] st_line_kind;
+  wire st_line_last;
+  wire [63:0] st_line_vaddr;
+  wire [63:0] st_line_vend;
+  wire [VL_W-1:0] st_line_elem;
+  wire [5:0] st_line_ofs;
+  wire [MAP_W-1:0] st_line_map;
+  wire [COUNT_W-1:0] st_line_count;
+  wire [1:0] st_line_eew;
   wire [VL_W-1:0] st_op_end = (st_op_pass2 && st_op_limit < st_op_evl) ? st_op_limit : st_op_evl;
 
   dvl_agen_gen #(
@@ -411,8 +582,8 @@ module dvl_agen #(
       .stop_age({AGE_W{1'b0}}),
       .stop2_valid(1'b0),
       .stop2_age({AGE_W{1'b0}}),
-      .op_valid(st_op_valid),
-      .op_ready(st_op_ready),
+      .op_valid(st_op_valid && st_contig && !st_elem_busy),
+      .op_ready(st_line_op_ready),
       .op_age(st_op_age),
       .op_tag({st_op_pass2, st_op_sq}),
       .op_mode(st_op_mode),
@@ -430,22 +601,132 @@ module dvl_agen #(
       .mrsp_valid(st_mrsp_valid),
       .mrsp_data(m_lrda_rdata),
       .mask_held(st_mask_held),
-      .req_valid(streq_valid),
+      .req_valid(st_line_valid),
       .req_ready(streq_ready),
-      .req_age(streq_age),
-      .req_tag(st_req_tag),
-      .req_kind(streq_kind),
-      .req_last(streq_last),
+      .req_age(st_line_age),
+      .req_tag(st_line_tag),
+      .req_kind(st_line_kind),
+      .req_last(st_line_last),
       .req_dead(st_req_dead),
-      .req_vaddr(streq_vaddr),
-      .req_vend(streq_vend),
-      .req_elem(streq_elem),
-      .req_ofs(streq_ofs),
-      .req_map(streq_map),
-      .req_count(streq_count),
+      .req_vaddr(st_line_vaddr),
+      .req_vend(st_line_vend),
+      .req_elem(st_line_elem),
+      .req_ofs(st_line_ofs),
+      .req_map(st_line_map),
+      .req_count(st_line_count),
+      .req_eew(st_line_eew),
       .req_page_enter(st_req_page_enter),
       .busy(st_busy)
   );
+
+  // store element generator
+  wire st_elem_op_ready;
+  wire st_elem_rd_valid;
+  wire st_elem_rd_ready;
+  wire [PREG_W-1:0] st_elem_rd_preg;
+  wire [ROW_W-1:0] st_elem_rd_row;
+  wire st_elem_rsp_valid;
+  wire [HELD_W-1:0] st_elem_held;
+  wire st_elem_valid;
+  wire [AGE_W-1:0] st_elem_age;
+  wire [ST_TAG_W-1:0] st_elem_tag;
+  wire [`DVL_REQ_W-1:0] st_elem_kind;
+  wire st_elem_last;
+  wire st_elem_dead;
+  wire [63:0] st_elem_vaddr;
+  wire [63:0] st_elem_vend;
+  wire [VL_W-1:0] st_elem_elem;
+  wire [5:0] st_elem_ofs;
+  wire [MAP_W-1:0] st_elem_map;
+  wire [COUNT_W-1:0] st_elem_count;
+  wire [1:0] st_elem_eew;
+
+  dvl_agen_elem #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W),
+      .STORE(1),
+      .TAG_W(ST_TAG_W),
+      .MASK_ROWS(MASK_ROWS),
+      .INDEX_ROWS(INDEX_ROWS),
+      .HELD_W(HELD_W)
+  ) u_st_elem (
+      .clk(clk),
+      .rst(rst),
+      .flush_valid(s_flush_valid),
+      .flush_age(s_flush_age),
+      .stop_valid(1'b0),
+      .stop_age({AGE_W{1'b0}}),
+      .stop2_valid(1'b0),
+      .stop2_age({AGE_W{1'b0}}),
+      .op_valid(st_op_valid && !st_contig && !st_busy),
+      .op_ready(st_elem_op_ready),
+      .op_age(st_op_age),
+      .op_tag({st_op_pass2, st_op_sq}),
+      .op_mode(st_op_mode),
+      .op_nf(st_op_nf),
+      .op_eew(st_op_eew),
+      .op_ieew(st_op_ieew),
+      .op_vm(st_op_vm),
+      .op_evl(st_op_end),
+      .op_vstart(st_op_vstart),
+      .op_base(st_op_base),
+      .op_stride(st_op_stride),
+      .op_vs2(st_op_vs2),
+      .op_v0(st_op_v0),
+      .rd_valid(st_elem_rd_valid),
+      .rd_ready(st_elem_rd_ready),
+      .rd_preg(st_elem_rd_preg),
+      .rd_row(st_elem_rd_row),
+      .rsp_valid(st_elem_rsp_valid),
+      .rsp_data(m_lrda_rdata),
+      .rows_held(st_elem_held),
+      .req_valid(st_elem_valid),
+      .req_ready(streq_ready),
+      .req_age(st_elem_age),
+      .req_tag(st_elem_tag),
+      .req_kind(st_elem_kind),
+      .req_last(st_elem_last),
+      .req_dead(st_elem_dead),
+      .req_vaddr(st_elem_vaddr),
+      .req_vend(st_elem_vend),
+      .req_elem(st_elem_elem),
+      .req_ofs(st_elem_ofs),
+      .req_map(st_elem_map),
+      .req_count(st_elem_count),
+      .req_eew(st_elem_eew),
+      .busy(st_elem_busy)
+  );
+
+  assign st_op_ready = st_contig ? st_line_op_ready && !st_elem_busy : st_elem_op_ready && !st_busy;
+
+  // store requests of whichever generator holds the op
+  assign streq_valid = st_line_valid || st_elem_valid;
+  assign streq_age = st_elem_valid ? st_elem_age : st_line_age;
+  assign st_req_tag = st_elem_valid ? st_elem_tag : st_line_tag;
+  assign streq_kind = st_elem_valid ? st_elem_kind : st_line_kind;
+  assign streq_last = st_elem_valid ? st_elem_last : st_line_last;
+  assign streq_vaddr = st_elem_valid ? st_elem_vaddr : st_line_vaddr;
+  assign streq_vend = st_elem_valid ? st_elem_vend : st_line_vend;
+  assign streq_elem = st_elem_valid ? st_elem_elem : st_line_elem;
+  assign streq_ofs = st_elem_valid ? st_elem_ofs : st_line_ofs;
+  assign streq_map = st_elem_valid ? st_elem_map : st_line_map;
+  assign streq_count = st_elem_valid ? st_elem_count : st_line_count;
 
   assign streq_sq = st_req_tag[SQ_W-1:0];
   assign streq_pass2 = st_req_tag[SQ_W];
@@ -454,14 +735,21 @@ module dvl_agen #(
   reg grant_hold_reg;
   reg grant_store_reg;
   reg turn_store_reg;
-  wire grant_store = grant_hold_reg ? grant_store_reg : st_mrd_valid && (turn_store_reg || !ld_mrd_valid);
+  wire ld_rd_valid = ld_mrd_valid || ld_elem_rd_valid;
+  wire st_rd_valid = st_mrd_valid || st_elem_rd_valid;
+  wire grant_store = grant_hold_reg ? grant_store_reg : st_rd_valid && (turn_store_reg || !ld_rd_valid);
+  wire grant_elem = grant_store ? st_elem_rd_valid : ld_elem_rd_valid;
   wire port_take = m_lrda_valid && m_lrda_ready;
 
-  assign m_lrda_valid = ld_mrd_valid || st_mrd_valid;
-  assign m_lrda_preg  = grant_store ? st_mrd_preg : ld_mrd_preg;
-  assign m_lrda_row   = grant_store ? st_mrd_row : ld_mrd_row;
+  assign m_lrda_valid = ld_rd_valid || st_rd_valid;
+  assign m_lrda_preg = grant_store ? (st_elem_rd_valid ? st_elem_rd_preg : st_mrd_preg)
+      : (ld_elem_rd_valid ? ld_elem_rd_preg : ld_mrd_preg);
+  assign m_lrda_row = grant_store ? (st_elem_rd_valid ? st_elem_rd_row : st_mrd_row)
+      : (ld_elem_rd_valid ? ld_elem_rd_row : ld_mrd_row);
   assign ld_mrd_ready = m_lrda_ready && !grant_store;
   assign st_mrd_ready = m_lrda_ready && grant_store;
+  assign ld_elem_rd_ready = m_lrda_ready && !grant_store;
+  assign st_elem_rd_ready = m_lrda_ready && grant_store;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -475,8 +763,9 @@ module dvl_agen #(
     end
   end
 
-  // response owner in request order
-  reg [ORDER_DEPTH-1:0] order_reg;
+  // response owner in request order: generator side and line or element generator
+  reg [ORDER_DEPTH-1:0] order_store_reg;
+  reg [ORDER_DEPTH-1:0] order_elem_reg;
   reg [ORDER_W-1:0] order_head_reg;
   reg [ORDER_W-1:0] order_tail_reg;
   reg [ORDER_W:0] order_count_reg;
@@ -494,16 +783,23 @@ module dvl_agen #(
   end
 
   always @(posedge clk) begin
-    if (port_take) order_reg[order_tail_reg] <= grant_store;
+    if (port_take) begin
+      order_store_reg[order_tail_reg] <= grant_store;
+      order_elem_reg[order_tail_reg]  <= grant_elem;
+    end
   end
 
-  assign st_mrsp_valid = m_lrda_rvalid && order_reg[order_head_reg];
-  assign ld_mrsp_valid = m_lrda_rvalid && !order_reg[order_head_reg];
+  wire rsp_store = order_store_reg[order_head_reg];
+  wire rsp_elem = order_elem_reg[order_head_reg];
+  assign st_mrsp_valid = m_lrda_rvalid && rsp_store && !rsp_elem;
+  assign ld_mrsp_valid = m_lrda_rvalid && !rsp_store && !rsp_elem;
+  assign st_elem_rsp_valid = m_lrda_rvalid && rsp_store && rsp_elem;
+  assign ld_elem_rsp_valid = m_lrda_rvalid && !rsp_store && rsp_elem;
 
-  assign idle = !ld_busy && !st_busy && order_count_reg == {ORDER_W + 1{1'b0}};
+  assign idle = !ld_busy && !st_busy && !ld_elem_busy && !st_elem_busy && order_count_reg == {ORDER_W + 1{1'b0}};
 
-  wire unused_inputs = &{1'b0, ld_op_ieew, ld_op_emul, ld_op_iemul, ld_op_stride, ld_op_vs2, ld_req_tag, ld_req_vend,
-                         st_op_ieew, st_op_emul, st_op_iemul, st_op_stride, st_op_vs2, st_req_page_enter,
-                         ld_mask_held, st_mask_held, st_req_dead};
+  wire unused_inputs = &{1'b0, ld_op_emul, ld_op_iemul, ld_req_tag, ld_req_vend, ld_elem_tag, ld_elem_vend,
+                         st_op_emul, st_op_iemul, st_req_page_enter, st_line_eew, st_elem_eew, st_elem_dead,
+                         ld_mask_held, st_mask_held, st_req_dead, ld_elem_held, st_elem_held, entry_beat};
 
 endmodule

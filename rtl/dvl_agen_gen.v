@@ -68,6 +68,7 @@ module dvl_agen_gen #(
     req_ofs,
     req_map,
     req_count,
+    req_eew,
     req_page_enter,
 
     busy
@@ -123,6 +124,7 @@ module dvl_agen_gen #(
   output [5:0] req_ofs;
   output [MAP_W-1:0] req_map;
   output [COUNT_W-1:0] req_count;
+  output [1:0] req_eew;
   output req_page_enter;
 
   output busy;
@@ -225,13 +227,7 @@ module dvl_agen_gen #(
   wire [2:0] in_low_mask = (3'b001 << op_eew) - 3'b001;
   wire [FLAT_W-1:0] in_flat_start = times_fields(op_vstart, op_nf);
   wire [FLAT_W-1:0] in_flat_end = times_fields(op_evl, op_nf);
-  wire in_contiguous = op_mode == `DVL_MODE_UNIT || op_mode ==
-  `DVL_MODE_WHOLE
-  || op_mode == `DVL_MODE_MASK || op_mode == `DVL_MODE_FF;
-
-  // masked segment ops are not generated yet and close with an end marker
-  wire in_supported = in_contiguous && (op_vm || op_nf == 3'd0);
-  wire in_end_only = !in_supported || op_vstart >= op_evl;
+  wire in_end_only = op_vstart >= op_evl;
 
   wire s0_squash = flush_valid && age_younger(s0_age_reg, flush_age);
   wire s1_take;
@@ -528,6 +524,7 @@ module dvl_agen_gen #(
   reg [MAP_W-1:0] s3_map_reg;
   reg [COUNT_W-1:0] s3_count_reg;
   reg s3_page_enter_reg;
+  reg [1:0] s3_eew_reg;
 
   reg s3_masked_reg;
 
@@ -547,6 +544,7 @@ module dvl_agen_gen #(
   reg [MAP_W-1:0] s4_map_reg;
   reg [COUNT_W-1:0] s4_count_reg;
   reg s4_page_enter_reg;
+  reg [1:0] s4_eew_reg;
 
   wire s3_flushed = flush_valid && age_younger(s3_age_reg, flush_age);
   wire s4_flushed = flush_valid && age_younger(s4_age_reg, flush_age);
@@ -588,6 +586,7 @@ module dvl_agen_gen #(
       s4_map_reg <= s3_map_reg;
       s4_count_reg <= s3_count_reg;
       s4_page_enter_reg <= s3_page_enter_reg;
+      s4_eew_reg <= s3_eew_reg;
     end else begin
       if (s3_fold) s4_last_reg <= 1'b1;
       if (s4_flushed) s4_dead_reg <= 1'b1;
@@ -600,6 +599,7 @@ module dvl_agen_gen #(
       s3_age_reg <= s2_age_reg;
       s3_tag_reg <= s2_tag_reg;
       s3_masked_reg <= s2_masked_reg;
+      s3_eew_reg <= s2_eew_reg;
       s3_page_enter_reg <= s2_first_reg && !s2_is_end && !s2_is_misalign;
       if (s2_is_end) begin
         s3_kind_reg  <= `DVL_REQ_END;
@@ -646,12 +646,13 @@ module dvl_agen_gen #(
   assign req_ofs = s4_ofs_reg;
   assign req_map = s4_map_reg;
   assign req_count = s4_count_reg;
+  assign req_eew = s4_eew_reg;
   assign req_page_enter = s4_page_enter_reg;
 
   assign busy = s0_valid_reg || s1_valid_reg || s2_valid_reg || s3_valid_reg || s4_valid_reg
       || mrd_valid_reg
       || mout_reg != {MCNT_W{1'b0}} || mdrop_reg != {MCNT_W{1'b0}};
 
-  wire unused_bits = &{1'b0, s1_shift_full, s0_row_first, s0_row_last, s2_elem_pos[POS_W-1:VL_W]};
+  wire unused_bits = &{1'b0, op_mode, s1_shift_full, s0_row_first, s0_row_last, s2_elem_pos[POS_W-1:VL_W]};
 
 endmodule

@@ -2,6 +2,8 @@
 dvl_ram_1r1w.v
 dvl_opq.v
 dvl_agen_gen.v
+dvl_agen_rows.v
+dvl_agen_elem.v
 dvl_agen.v
 dvl_tlb_st.v
 dvl_tlb.v

@@ -234,6 +234,11 @@ module dvl_top #(
   wire [           BEATS-1:0] slot_pl_beats;
   wire [         COUNT_W-1:0] slot_pl_count;
   wire [                63:6] slot_pl_vline;
+  wire [                 1:0] slot_pl_eew;
+  wire                        slot_pl_emap;
+
+  // element-map payload fields, for the tracker once it takes them
+  wire                        unused_slot_fields = &{1'b0, slot_pl_eew, slot_pl_emap};
 
   // load port requests
   wire                        ldreq_valid;
@@ -370,7 +375,7 @@ module dvl_top #(
   wire [                63:0] st_cpl_tval;
   wire                        st_done;
   wire                        st_wdone_valid;
-  wire [LINE_W-1:0]           st_wdone_line;
+  wire [          LINE_W-1:0] st_wdone_line;
   wire                        st_wdone_two;
 
   // write channel between stb and axi
@@ -606,6 +611,8 @@ module dvl_top #(
       .slot_pl_beats(slot_pl_beats),
       .slot_pl_count(slot_pl_count),
       .slot_pl_vline(slot_pl_vline),
+      .slot_pl_eew(slot_pl_eew),
+      .slot_pl_emap(slot_pl_emap),
       .ldreq_valid(ldreq_valid),
       .ldreq_ready(ldreq_ready),
       .ldreq_age(ldreq_age),

@@ -3,10 +3,13 @@
 module dvl_agen_checker #(
     parameter VLEN = 1024,
     parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
     parameter NRP = 128,
     parameter AGE_W = 8,
     parameter PREG_W = 6,
-    parameter MROWS = 4
+    parameter MROWS = 4,
+    parameter ORDER_W = 4,
+    parameter DIR_ROWS = 6
 ) (
     input clk,
     input rst,
@@ -21,6 +24,12 @@ module dvl_agen_checker #(
     input [$clog2(NRP)-1:0] slot_tail,
     input slot_pl_last,
     input [`DVL_REQ_W-1:0] slot_pl_kind,
+    input [$clog2(VLEN):0] slot_pl_elem,
+    input [63:0] slot_pl_map,
+    input [6:0] slot_pl_count,
+    input [63:6] slot_pl_vline,
+    input [1:0] slot_pl_eew,
+    input slot_pl_emap,
     input ldreq_valid,
     input ldreq_ready,
     input [AGE_W-1:0] ldreq_age,
@@ -35,13 +44,17 @@ module dvl_agen_checker #(
     input [63:0] streq_vaddr,
     input [63:0] streq_vend,
     input [63:0] streq_map,
+    input [$clog2(VLEN):0] streq_elem,
+    input [6:0] streq_count,
+    input streq_emap,
+    input [1:0] streq_eew,
     input m_lrda_valid,
     input m_lrda_ready,
     input [PREG_W-1:0] m_lrda_preg,
     input [((VLEN / (64 * NLANES) > 1) ? $clog2(VLEN / (64 * NLANES)) : 1)-1:0] m_lrda_row,
     input m_lrda_rvalid,
     input idle,
-    input [$clog2(2 * MROWS):0] order_count_reg,
+    input [ORDER_W:0] order_count_reg,
     input [2:0] ld_held,
     input [2:0] st_held
 );
@@ -49,6 +62,37 @@ module dvl_agen_checker #(
   `include "dvl_func.vh"
 
   localparam OPEN_DEPTH = 8;
+  localparam RUN_MAX = 8;
+  localparam ENTRY_W = 7;
+  localparam BEAT_LOG = $clog2(AXI_DATA_W / 8);
+
+  // element-map run rules: the run starts at an active element, holds at most RUN_MAX elements in
+  // non-decreasing beat order (stores: rising and disjoint), and names no element past its count
+  function automatic bit run_ok(input logic [63:0] map, input logic [6:0] count, input logic [1:0] eew,
+                                input bit store);
+    int last_ofs;
+    int entry;
+    int ofs;
+    logic [6:0] field;
+    bit ok;
+    ok = count >= 1 && count <= RUN_MAX && map[ENTRY_W-1] && map[63:RUN_MAX*ENTRY_W] == '0;
+    last_ofs = -1;
+    for (entry = 0; entry < RUN_MAX; entry++) begin
+      field = map[entry*ENTRY_W+:ENTRY_W];
+      ofs = int'(field[5:0]);
+      if (field[6]) begin
+        if (entry >= count) ok = 0;
+        if ((ofs & ((1 << eew) - 1)) != 0) ok = 0;
+        if (last_ofs >= 0) begin
+          if (store && ofs < last_ofs + (1 << eew)) ok = 0;
+          if (!store && (ofs >> BEAT_LOG) < (last_ofs >> BEAT_LOG)) ok = 0;
+        end
+        last_ofs = ofs;
+      end
+    end
+    if (count >= 1 && !map[(count-1)*ENTRY_W+ENTRY_W-1]) ok = 0;
+    return ok;
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -108,7 +152,7 @@ module dvl_agen_checker #(
       m_lrda_row
   ));
   a_port_bound :
-  assert property (order_count_reg <= 2 * MROWS);
+  assert property (order_count_reg <= 2 * DIR_ROWS);
   a_port_response :
   assert property (m_lrda_rvalid |-> order_count_reg != 0);
   a_held_load :
@@ -156,6 +200,48 @@ module dvl_agen_checker #(
   a_idle_closed :
   assert property (idle |-> open_count == 0 && !ldreq_valid && !streq_valid && !m_lrda_valid);
 
+  // element runs on both ports
+  a_load_run :
+  assert property (slot_alloc_valid && slot_pl_emap && slot_pl_kind == `DVL_REQ_LINE
+                   |-> run_ok(slot_pl_map, slot_pl_count, slot_pl_eew, 0));
+  a_store_run :
+  assert property (streq_valid && streq_emap && streq_kind == `DVL_REQ_LINE
+                   |-> run_ok(streq_map, streq_count, streq_eew, 1));
+  a_store_page :
+  assert property (streq_valid && streq_kind == `DVL_REQ_LINE |-> streq_vaddr[63:12] == streq_vend[63:12]);
+
+  // slots of one op cover rising, disjoint element ranges, and only the last slot is not a line
+  reg slot_open;
+  reg [$clog2(VLEN)+1:0] slot_next_elem;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_open <= 1'b0;
+    end else if (slot_alloc_valid) begin
+      slot_open <= !slot_pl_last;
+      slot_next_elem <= {1'b0, slot_pl_elem} + {{($clog2(VLEN) - 5) {1'b0}}, slot_pl_count};
+    end
+  end
+
+  a_slot_order :
+  assert property (slot_alloc_valid && slot_open |-> {1'b0, slot_pl_elem} >= slot_next_elem);
+  a_slot_kind_last :
+  assert property (slot_alloc_valid && slot_pl_kind != `DVL_REQ_LINE |-> slot_pl_last);
+
+  // debug trace of every reserved slot, with +TRACE_AGEN
+  bit trace_on;
+  initial trace_on = $test$plusargs("TRACE_AGEN");
+
+  always @(posedge clk) begin
+    if (!rst && trace_on && slot_alloc_valid)
+      $display("%t agen slot %0d age %0d kind %0d last %0d emap %0d elem %0d count %0d vline %h map %h", $time,
+               slot_tail, ldreq_age, slot_pl_kind, slot_pl_last, slot_pl_emap, slot_pl_elem, slot_pl_count,
+               slot_pl_vline, slot_pl_map);
+    if (!rst && trace_on && streq_valid && streq_ready)
+      $display("%t agen store age %0d kind %0d last %0d emap %0d elem %0d count %0d vaddr %h map %h", $time,
+               streq_age, streq_kind, streq_last, streq_emap, streq_elem, streq_count, streq_vaddr, streq_map);
+  end
+
   // prefetch requests never reserve a slot
   c_prefetch :
   cover property (ldreq_valid && ldreq_ready && ldreq_kind == `DVL_REQ_PREFETCH);
@@ -169,10 +255,13 @@ endmodule
 bind dvl_agen dvl_agen_checker #(
     .VLEN(VLEN),
     .NLANES(NLANES),
+    .AXI_DATA_W(AXI_DATA_W),
     .NRP(NRP),
     .AGE_W(AGE_W),
     .PREG_W(PREG_W),
-    .MROWS(MROWS)
+    .MROWS(MROWS),
+    .ORDER_W(ORDER_W),
+    .DIR_ROWS(DIR_ROWS)
 ) u_agen_checker (
     .clk(clk),
     .rst(rst),
@@ -187,6 +276,12 @@ bind dvl_agen dvl_agen_checker #(
     .slot_tail(slot_tail),
     .slot_pl_last(slot_pl_last),
     .slot_pl_kind(slot_pl_kind),
+    .slot_pl_elem(slot_pl_elem),
+    .slot_pl_map(slot_pl_map),
+    .slot_pl_count(slot_pl_count),
+    .slot_pl_vline(slot_pl_vline),
+    .slot_pl_eew(slot_pl_eew),
+    .slot_pl_emap(slot_pl_emap),
     .ldreq_valid(ldreq_valid),
     .ldreq_ready(ldreq_ready),
     .ldreq_age(ldreq_age),
@@ -201,6 +296,10 @@ bind dvl_agen dvl_agen_checker #(
     .streq_vaddr(streq_vaddr),
     .streq_vend(streq_vend),
     .streq_map(streq_map),
+    .streq_elem(streq_elem),
+    .streq_count(streq_count),
+    .streq_emap(st_elem_valid),
+    .streq_eew(st_elem_eew),
     .m_lrda_valid(m_lrda_valid),
     .m_lrda_ready(m_lrda_ready),
     .m_lrda_preg(m_lrda_preg),
