@@ -160,8 +160,12 @@ Channels
    * - ``st_cpl_*``
      - stb to opq
      - valid/ready completion of the oldest store, with an AXI error or
-       pass-2 fault (cause, vstart and tval are zero unless it traps). opq adds a pass-1 fault. The handshake is also
-       ``st_done`` to trk, which marks every tracker in flight no-merge
+       pass-2 fault (cause, vstart and tval are zero unless it traps). opq adds a pass-1 fault
+   * - ``st_wdone_*``
+     - stb to trk
+     - pulse on every store write response handshake, with the physical
+       line written and ``st_wdone_two`` when the next line was written too.
+       trk marks the trackers of those lines no-merge
    * - ``idle``
      - every unit
      - the unit holds no op, request, walk or transaction
@@ -221,6 +225,18 @@ buffer can be busy while a tracker is free. Both holds end without help,
 because trackers free when their last beat arrives. The Murphi models in
 :doc:`protocol_models` show each of these rules failing when it is removed.
 
-A tracker becomes no-merge when a flush, a fault cancellation or a store
-completion is seen while it is in flight. A tracker allocated in the cycle
-of such an event is also made no-merge.
+A flush or a fault cancellation makes every tracker in flight no-merge. A
+store write response makes no-merge only the trackers of the lines it wrote
+(``st_wdone_line``, and the next line with ``st_wdone_two``), so a read of any
+other line can still be joined. A tracker allocated in the cycle of either
+event is marked as if it had been in flight, and M2 compares its own line
+with the written lines in that cycle, so a hit is refused in the cycle of the
+event as well as after it.
+
+The marking is not registered, which is why no timing margin against younger
+loads is needed. For reference, a load younger than the store to a written
+line is held by the start gate or parked on the store signature until the
+store completes. stb presents the completion (``st_cpl_valid``) at the
+earliest one cycle after the last write response, and the load then needs
+the T1, T2 and M1 stages before M2, so it reaches M2 at least four cycles
+after its line was marked.

@@ -17,7 +17,7 @@ The model holds the ops in age order, the replay ring, the tracker table, the me
 * walk response, OK or fault, for any busy walk slot in any order
 * entry into M2 from the set of released requests, in any order, and the M2 retry of a held request
 * R beat for any read ID in flight, carrying the version the line had at the AR or the current one, optionally with an error
-* store write landing in memory (the version is raised) and its B response
+* store write landing in memory (the version is raised), its B response (which marks the trackers of the written line no-merge) and, in a later step, the completion of the store op (which releases the loads parked on it)
 * write-back head: drain, fault, end marker, lane write
 
 M1 and M2 are one step in this model. M2 is a single register, so a held request blocks every request behind it. Trackers and buffers are taken lowest index first.
@@ -53,7 +53,7 @@ The data rule is exact program order on one line. The store is the only writer, 
 Pipeline model
 --------------
 
-One rule is the clock of M1 and M2. In that rule M2 acts on the match result registered in the previous cycle (dead fill, merge, allocate or hold), M1 compares its line with the tracker table as it stands at the start of the cycle and with the request in M2 (bypass), and the table writes of M2 take effect at the clock edge. The environment acts in rules of its own, so each event can fall on either side of a clock edge: an R beat for any tracker in flight (the tracker frees on its last beat), a lane write that consumes the head slot, the load generator reserving a slot, and a no-merge event (flush, fault cancellation or store completion). A request reaches M1 for any reserved slot, in any order, live for either line or dead. M2 holds when it needs a tracker and none is free, when its hit tracker is no-merge, and (design answer to finding 4) when it needs a buffer and none is free.
+One rule is the clock of M1 and M2. In that rule M2 acts on the match result registered in the previous cycle (dead fill, merge, allocate or hold), M1 compares its line with the tracker table as it stands at the start of the cycle and with the request in M2 (bypass), and the table writes of M2 take effect at the clock edge. The environment acts in rules of its own, so each event can fall on either side of a clock edge: an R beat for any tracker in flight (the tracker frees on its last beat), a lane write that consumes the head slot, the load generator reserving a slot, and a no-merge event (a flush or fault cancellation for every line, or a store write response for one line). A request reaches M1 for any reserved slot, in any order, live for either line or dead. M2 holds when it needs a tracker and none is free, when its hit tracker is no-merge, and (design answer to finding 4) when it needs a buffer and none is free.
 
 .. list-table:: Pipeline model sizes
    :header-rows: 1
@@ -69,7 +69,7 @@ One rule is the clock of M1 and M2. In that rule M2 acts on the match result reg
    * - beats per line
      - 2, the head needs beat 0 only
    * - no-merge events
-     - 1
+     - 1, for every line or for one
 
 Properties
 ----------
@@ -130,14 +130,14 @@ Measured by ``make model`` on an 8-thread host.
      - time
      - result
    * - trk_msg
-     - 2,697,848
-     - 8,822,734
-     - 17 s
+     - 2,945,774
+     - 9,737,520
+     - 22 s
      - no error
    * - trk_pipe
-     - 567,732
-     - 2,201,862
-     - 9 s
+     - 742,980
+     - 3,062,784
+     - 29 s
      - no error
 
 Counterexamples
@@ -159,7 +159,7 @@ Each finding is one directed test. The first two come from the message model, th
    * - P2
      - ``NOMERGE_ON_STORE``
      - Load L1 reads beat 0 of X, the head consumes it and L1 completes while beat 1 is still in the memory. Store S to X commits, writes and completes. Younger load L2 to X, parked on the signature until then, is released and merges onto L1's tracker, whose buffer holds beat 0 from before the write.
-     - The completion of a store (its last B) makes every tracker in flight no-merge. M2 holds L2 until the old tracker frees, then allocates.
+     - A store write response makes the trackers in flight for the lines it wrote no-merge. M2 holds L2 until the old tracker frees, then allocates. The model was also run with the response marking the other line instead of the written one, and it found the same failure.
    * - P3
      - ``M2_REVALIDATE``
      - Request A to X allocates tracker T0 in M2 while request B to X is in M1, so B registers a hit on T0 through the bypass. A no-merge event marks T0, and both beats of T0 arrive, so T0 frees. In the next cycle B merges onto the idle T0, whose buffer can already be free or given to another read.
@@ -171,7 +171,7 @@ Each finding is one directed test. The first two come from the message model, th
 
 P4 holds for every shipped build. A slot can give up its buffer reference before the buffer's read completes (a slot whose active bytes lie in the first beats of a line, and every slot of a squashed or cancelled op, which the head drains without waiting for data). While a request sits in M2 at most NRP - 1 other slots hold references, and up to NTRK - 1 reads in flight can hold buffers that no slot references, so NRP buffers can all be busy while a tracker is free.
 
-The model also ran with ``NOMERGE_ON_FLUSH`` and ``NOMERGE_ON_CANCEL`` both cleared and found no error (2,428,210 states). With the store completion rule in place, no-merge at a flush or a fault cancellation adds nothing to the data rule. It is kept, because the model gives AXI errors at random and so cannot show the other half of its reason, a younger load merging onto a tracker that waits for an error response it did not cause.
+The model also ran with ``NOMERGE_ON_FLUSH`` and ``NOMERGE_ON_CANCEL`` both cleared and found no error (2,544,042 states). With the store write response rule in place, no-merge at a flush or a fault cancellation adds nothing to the data rule. It is kept, because the model gives AXI errors at random and so cannot show the other half of its reason, a younger load merging onto a tracker that waits for an error response it did not cause.
 
 Decisions taken in the models
 -----------------------------
@@ -184,7 +184,8 @@ Decisions taken in the models
 * An R beat carries either the line's version when its AR was issued or the current one, which stands for a memory that serves a read at any time between AR and R.
 * The signature check is exact on the physical line. A hashed signature can only add parks.
 * Trackers and buffers are taken lowest index first.
-* A no-merge event marks the trackers in flight when it is taken. In the pipeline model a request counts as younger than the event if it reaches M1 after the event.
+* A no-merge event marks the trackers in flight when it is taken, every tracker for a flush or cancellation and the trackers of the written line for a store write response. In the pipeline model a request counts as younger than the event if it reaches M1 after the event.
+* The store write response and the completion of the store op are separate steps, so a load parked on the store can be released in any state after the response.
 
 What the models leave out
 -------------------------
@@ -194,6 +195,6 @@ What the models leave out
 * The head of both models needs beat 0 only, so an AXI error is given on beat 0, and the case of a slot waiting for every beat of its line is not checked separately.
 * Non-idempotent requests, fault-only-first trimming, misaligned fault requests, segment ops and the partial lane word carried between slots are not modeled.
 * SFENCE.VMA, invalidate-during-refill, TLB replacement and the multiple-hit flush are not modeled. A walk response never arrives for an idle walk slot.
-* Store pass 1, pass 2, write errors, combining and the second store are not modeled. The store writes one line in one transaction.
+* Store pass 1, pass 2, write errors, combining and the second store are not modeled. The store writes one line in one transaction, so a response that names two lines is not modeled.
 * The park queue and the load queue have no depth limit, and the start gate is not modeled. The signature check alone parks a younger load.
 * In the pipeline model the ops, faults and data values are left out. Only one no-merge event is given per run.

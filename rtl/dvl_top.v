@@ -368,7 +368,6 @@ module dvl_top #(
   wire [    `DVL_CAUSE_W-1:0] st_cpl_cause;
   wire [            VL_W-1:0] st_cpl_vstart;
   wire [                63:0] st_cpl_tval;
-  wire                        st_done;
   wire                        st_wdone_valid;
   wire [LINE_W-1:0]           st_wdone_line;
   wire                        st_wdone_two;
@@ -396,9 +395,6 @@ module dvl_top #(
   wire                        ldal_idle;
   wire                        stb_idle;
   wire                        axi_idle;
-
-  // a store op's writes are all done once its completion is taken
-  assign st_done = st_cpl_valid && st_cpl_ready;
 
   assign idle = opq_idle && agen_idle && tlb_idle && trk_idle && ldal_idle && stb_idle && axi_idle;
 
@@ -782,7 +778,6 @@ module dvl_top #(
       .s_commit_age(s_commit_age),
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
-      .st_done(st_done),
       .st_wdone_valid(st_wdone_valid),
       .st_wdone_line(st_wdone_line),
       .st_wdone_two(st_wdone_two),

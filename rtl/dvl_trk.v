@@ -29,7 +29,6 @@ module dvl_trk #(
     s_commit_age,
     cancel_valid,
     cancel_age,
-    st_done,
     st_wdone_valid,
     st_wdone_line,
     st_wdone_two,
@@ -112,7 +111,6 @@ module dvl_trk #(
   /* verilator lint_off UNUSEDSIGNAL */
   input [AGE_W-1:0] cancel_age;
   /* verilator lint_on UNUSEDSIGNAL */
-  input st_done;
   input st_wdone_valid;
   input [LINE_W-1:0] st_wdone_line;
   input st_wdone_two;
@@ -420,7 +418,10 @@ module dvl_trk #(
       .rst(rst),
       .s_flush_valid(s_flush_valid),
       .s_flush_age(s_flush_age),
-      .nomerge_event(s_flush_valid || cancel_valid || st_done),
+      .nomerge_event(s_flush_valid || cancel_valid),
+      .st_wdone_valid(st_wdone_valid),
+      .st_wdone_line(st_wdone_line),
+      .st_wdone_two(st_wdone_two),
       .tk_valid(tk_valid),
       .tk_ready(tk_ready),
       .tk_age(tk_age),
@@ -515,10 +516,5 @@ module dvl_trk #(
   );
 
   assign idle = (head_reg == tail_reg) && !match_busy;
-
-  // the written lines narrow the store no-merge event, which is still taken whole from st_done
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_wdone = &{1'b0, st_wdone_valid, st_wdone_line, st_wdone_two};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

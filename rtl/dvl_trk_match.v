@@ -26,6 +26,9 @@ module dvl_trk_match #(
     s_flush_valid,
     s_flush_age,
     nomerge_event,
+    st_wdone_valid,
+    st_wdone_line,
+    st_wdone_two,
 
     tk_valid,
     tk_ready,
@@ -75,6 +78,9 @@ module dvl_trk_match #(
   input s_flush_valid;
   input [AGE_W-1:0] s_flush_age;
   input nomerge_event;
+  input st_wdone_valid;
+  input [LINE_W-1:0] st_wdone_line;
+  input st_wdone_two;
 
   input tk_valid;
   output tk_ready;
@@ -220,11 +226,22 @@ module dvl_trk_match #(
 
   assign tk_ready = tk_ready_reg;
 
+  // lines of the write that just completed
+  wire [LINE_W-1:0] wdone_next_line = st_wdone_line + 1'b1;
+
+  function automatic written;
+    input [LINE_W-1:0] line;
+    begin
+      written = st_wdone_valid && (line == st_wdone_line || (st_wdone_two && line == wdone_next_line));
+    end
+  endfunction
+
   // m2 decision
   wire m2_dead = m2_dead_reg || m2_kill;
+  wire m2_written = written(m2_line_reg);
   wire m2_live = (m2_fill_reg == `DVL_FILL_LIVE) && !m2_dead;
   wire hit_valid = m2_hit_reg && trk_valid_reg[m2_trk_reg];
-  wire hit_mergeable = !trk_nomerge_reg[m2_trk_reg] && !nomerge_event;
+  wire hit_mergeable = !trk_nomerge_reg[m2_trk_reg] && !nomerge_event && !m2_written;
   wire [SLOT_W-1:0] hit_buf = trk_buf_reg[m2_trk_reg*SLOT_W+:SLOT_W];
 
   wire [NTRK-1:0] alloc_onehot = first_trk(~trk_valid_reg);
@@ -385,6 +402,7 @@ module dvl_trk_match #(
       localparam [TRK_W-1:0] ID = g;
       wire alloc_here = m2_alloc && alloc_onehot[g];
       wire beat_here = beat_valid && (ld_r_id == ID);
+      wire written_here = written(trk_line_reg[g*LINE_W+:LINE_W]);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -396,15 +414,18 @@ module dvl_trk_match #(
         end
       end
 
-      // a tracker taken in the cycle of a no-merge event counts as in flight at it
+      // a tracker taken in the cycle of a no-merge event or of a write to its line counts as in flight at it
       always @(posedge clk) begin
         if (alloc_here) begin
-          trk_nomerge_reg[g] <= nomerge_event;
+          trk_nomerge_reg[g] <= nomerge_event || m2_written;
           trk_line_reg[g*LINE_W+:LINE_W] <= m2_line_reg;
           trk_buf_reg[g*SLOT_W+:SLOT_W] <= alloc_buf;
           trk_beats_reg[g*BEAT_W+:BEAT_W] <= {BEAT_W{1'b0}};
         end else begin
           if (nomerge_event) begin
+            trk_nomerge_reg[g] <= 1'b1;
+          end
+          if (written_here) begin
             trk_nomerge_reg[g] <= 1'b1;
           end
           if (beat_here) begin

@@ -237,6 +237,14 @@ module dvl_trk_match_checker #(
     input rst,
     input [NTRK-1:0] trk_valid_reg,
     input [NTRK*LINE_W-1:0] trk_line_reg,
+    input nomerge_event,
+    input st_wdone_valid,
+    input [LINE_W-1:0] st_wdone_line,
+    input st_wdone_two,
+    input m2_valid_reg,
+    input [LINE_W-1:0] m2_line_reg,
+    input [TRK_W-1:0] m2_trk_reg,
+    input m2_merge,
     input m2_alloc,
     input [TRK_W-1:0] alloc_trk,
     input ld_r_valid,
@@ -248,6 +256,28 @@ module dvl_trk_match_checker #(
   r_has_tracker: assert property (@(posedge clk) disable iff (rst)
       ld_r_valid && ld_r_ready |-> trk_valid_reg[ld_r_id]);
 
+
+  function automatic bit store_wrote(logic [LINE_W-1:0] line);
+    return st_wdone_valid && (line == st_wdone_line || (st_wdone_two && line == LINE_W'(st_wdone_line + 1)));
+  endfunction
+
+  // Trackers in flight at a flush, a cancellation or a store write of their line, kept apart from the
+  // design. A tracker allocated in the cycle of such an event counts as in flight at it.
+  reg [NTRK-1:0] stale;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stale <= '0;
+    end else begin
+      for (int t = 0; t < NTRK; t++) begin
+        if (m2_alloc && alloc_trk == TRK_W'(t)) stale[t] <= nomerge_event || store_wrote(m2_line_reg);
+        else if (trk_valid_reg[t] && (nomerge_event || store_wrote(trk_line_reg[t*LINE_W+:LINE_W]))) stale[t] <= 1'b1;
+      end
+    end
+  end
+
+  no_merge_onto_stale: assert property (@(posedge clk) disable iff (rst)
+      m2_merge |-> m2_valid_reg && !stale[m2_trk_reg] && !nomerge_event && !store_wrote(m2_line_reg));
 
   // no two valid trackers hold one line
   always @(posedge clk) begin

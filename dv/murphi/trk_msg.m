@@ -34,7 +34,7 @@ type
   need_t: 1..NBEAT;
 
   kind_t: enum { K_NONE, K_LOAD, K_STORE };
-  store_t: enum { S_WAIT, S_WRITE, S_LANDED, S_DONE };
+  store_t: enum { S_WAIT, S_WRITE, S_LANDED, S_ACKED, S_DONE };
   fill_t: enum { F_NONE, F_LIVE, F_FAULT, F_DEAD, F_END };
   req_t: enum { R_TLB, R_WALK, R_STORE, R_READY, R_M2 };
 
@@ -158,6 +158,15 @@ procedure set_nomerge();
 begin
   for t: trk_t do
     if trks[t].valid then
+      trks[t].nomerge := true;
+    endif;
+  endfor;
+end;
+
+procedure set_nomerge_line(l: line_t);
+begin
+  for t: trk_t do
+    if trks[t].valid & trks[t].line = l then
       trks[t].nomerge := true;
     endif;
   endfor;
@@ -590,8 +599,20 @@ ruleset o: op_t do
     ops[o].store := S_LANDED;
   end;
 
+  -- the write response marks the trackers of the written line only; the op
+  -- completes in a later step, which releases the loads parked behind it
   rule "store response"
     ops[o].kind = K_STORE & ops[o].store = S_LANDED
+  ==>
+  begin
+    ops[o].store := S_ACKED;
+    if NOMERGE_ON_STORE then
+      set_nomerge_line(STORE_LINE);
+    endif;
+  end;
+
+  rule "store completion"
+    ops[o].kind = K_STORE & ops[o].store = S_ACKED
   ==>
   begin
     ops[o].store := S_DONE;
@@ -602,9 +623,6 @@ ruleset o: op_t do
         slots[s].req := R_READY;
       endif;
     endfor;
-    if NOMERGE_ON_STORE then
-      set_nomerge();
-    endif;
   end;
 endruleset;
 

@@ -212,7 +212,7 @@ ruleset arrive: 0..NRP; kind: 0..NLINE do
       assert trks[target].valid "merge onto an idle tracker";
       assert trks[target].line = m2.line "merge onto another line";
       assert !(m2.after_event & trks[target].stale)
-        "merge onto a tracker in flight at a flush, cancellation or store completion";
+        "merge onto a tracker in flight at a flush, cancellation or write of its line";
       b := trks[target].buf;
       assert bufs[b].busy "merge onto a free buffer";
       bufs[b].refs := bufs[b].refs + 1;
@@ -332,19 +332,21 @@ begin
   free_idle_bufs();
 end;
 
--- flush, fault cancellation or store completion
-rule "no-merge event"
-  !event_seen & exists u: trk_t do trks[u].valid endexists
-==>
-begin
-  for u: trk_t do
-    if trks[u].valid then
-      trks[u].nomerge := true;
-      trks[u].stale := true;
-    endif;
-  endfor;
-  event_seen := true;
-end;
+-- flush or fault cancellation (every line), or a store write response of one line
+ruleset scope: 0..NLINE do
+  rule "no-merge event"
+    !event_seen & exists u: trk_t do trks[u].valid endexists
+  ==>
+  begin
+    for u: trk_t do
+      if trks[u].valid & (scope = NLINE | trks[u].line = scope) then
+        trks[u].nomerge := true;
+        trks[u].stale := true;
+      endif;
+    endfor;
+    event_seen := true;
+  end;
+endruleset;
 
 rule "reserve slot"
   used < NRP

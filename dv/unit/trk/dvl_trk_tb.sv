@@ -37,7 +37,9 @@ module dvl_trk_tb #(
   logic [       AGE_W-1:0] s_commit_age;
   logic                    cancel_valid;
   logic [       AGE_W-1:0] cancel_age;
-  logic                    st_done;
+  logic                    st_wdone_valid;
+  logic [      LINE_W-1:0] st_wdone_line;
+  logic                    st_wdone_two;
   logic                    slot_alloc_valid;
   logic                    slot_alloc_ready;
   logic [      SLOT_W-1:0] slot_tail;
@@ -115,7 +117,9 @@ module dvl_trk_tb #(
       .s_commit_age(s_commit_age),
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
-      .st_done(st_done),
+      .st_wdone_valid(st_wdone_valid),
+      .st_wdone_line(st_wdone_line),
+      .st_wdone_two(st_wdone_two),
       .slot_alloc_valid(slot_alloc_valid),
       .slot_alloc_ready(slot_alloc_ready),
       .slot_tail(slot_tail),
@@ -215,13 +219,21 @@ module dvl_trk_tb #(
     int map_kind;
   } dir_rec_t;
 
+  // a flush or cancellation covers every line, a store write one or two
+  typedef struct {
+    longint cycle;
+    bit every_line;
+    logic [LINE_W-1:0] line;
+    bit two;
+  } nomerge_rec_t;
+
   slot_rec_t slots[int];
   op_rec_t ops[int];
   read_rec_t reads[int];
   int id_serial[NTRK];
   int pending_tk[$];
   dir_rec_t dir_q[$];
-  longint nomerge_times[$];
+  nomerge_rec_t nomerge_events[$];
   logic [LINE_W-1:0] pool[NPOOL];
 
   longint cyc = 0;
@@ -269,8 +281,10 @@ module dvl_trk_tb #(
   int ar_count_line[logic [LINE_W-1:0]];
   int phase_id = 0;
   int phase_seen = 0;
-  int st_done_req = 0;
-  int st_done_ack = 0;
+  int write_req = 0;
+  int write_ack = 0;
+  logic [LINE_W-1:0] write_req_line = '0;
+  bit write_req_two = 0;
   int flush_req = 0;
   int flush_ack = 0;
   logic [AGE_W-1:0] flush_req_age = '0;
@@ -326,6 +340,10 @@ module dvl_trk_tb #(
     return map;
   endfunction
 
+  function automatic bit covers(nomerge_rec_t event_rec, logic [LINE_W-1:0] line);
+    return event_rec.every_line || line == event_rec.line || (event_rec.two && line == event_rec.line + 1'b1);
+  endfunction
+
   task automatic fail(string text);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, text);
@@ -337,7 +355,7 @@ module dvl_trk_tb #(
     ops.delete();
     reads.delete();
     pending_tk.delete();
-    nomerge_times.delete();
+    nomerge_events.delete();
     for (int t = 0; t < NTRK; t++) id_serial[t] = -1;
     seq_alloc = 0;
     seq_head = 0;
@@ -352,7 +370,9 @@ module dvl_trk_tb #(
     s_commit_age <= '0;
     cancel_valid <= 1'b0;
     cancel_age <= '0;
-    st_done <= 1'b0;
+    st_wdone_valid <= 1'b0;
+    st_wdone_line <= '0;
+    st_wdone_two <= 1'b0;
     slot_alloc_valid <= 1'b0;
     slot_pl_last <= 1'b0;
     slot_pl_kind <= '0;
@@ -477,9 +497,10 @@ module dvl_trk_tb #(
           merges++;
           if (reads[serial].done && reads[serial].last_time < s.tk_time)
             fail($sformatf("slot %0d merged onto a read already complete", seq_head));
-          foreach (nomerge_times[i]) begin
-            if (nomerge_times[i] >= reads[serial].ar_time && nomerge_times[i] <= s.tk_time)
-              fail($sformatf("slot %0d merged onto a read after a no-merge event at %0d", seq_head, nomerge_times[i]));
+          foreach (nomerge_events[i]) begin
+            if (nomerge_events[i].cycle >= reads[serial].ar_time && nomerge_events[i].cycle <= s.tk_time
+                && covers(nomerge_events[i], s.line))
+              fail($sformatf("slot %0d merged onto a read after a no-merge event at %0d", seq_head, nomerge_events[i].cycle));
           end
         end
       end
@@ -574,19 +595,19 @@ module dvl_trk_tb #(
 
       // events of the cycle that ends
       if (s_flush_valid) begin
-        nomerge_times.push_back(cyc);
+        nomerge_events.push_back('{cycle: cyc, every_line: 1, line: '0, two: 0});
         kill_ops(s_flush_age, 1);
       end
       if (cancel_valid) begin
-        nomerge_times.push_back(cyc);
+        nomerge_events.push_back('{cycle: cyc, every_line: 1, line: '0, two: 0});
         kill_ops(cancel_age, 0);
       end
-      if (st_done) nomerge_times.push_back(cyc);
+      if (st_wdone_valid) nomerge_events.push_back('{cycle: cyc, every_line: 0, line: st_wdone_line, two: st_wdone_two});
 
       // events of the next cycle
       s_flush_valid <= 1'b0;
       cancel_valid <= 1'b0;
-      st_done <= 1'b0;
+      st_wdone_valid <= 1'b0;
       if (flush_req != flush_ack || (events_random && $urandom_range(0, 599) == 0 && op_next > op_of_head())) begin
         logic [AGE_W-1:0] age;
         age = (flush_req != flush_ack) ? flush_req_age : ops[$urandom_range(op_of_head(), op_next - 1)].age;
@@ -601,9 +622,20 @@ module dvl_trk_tb #(
         cancel_age <= age;
         cancel_ack = cancel_req;
       end
-      if (st_done_req != st_done_ack || (events_random && $urandom_range(0, 299) == 0)) begin
-        st_done <= 1'b1;
-        st_done_ack = st_done_req;
+      // store writes, mostly to lines in use and some covering the line below a pool line too
+      if (write_req != write_ack) begin
+        st_wdone_valid <= 1'b1;
+        st_wdone_line <= write_req_line;
+        st_wdone_two <= write_req_two;
+        write_ack = write_req;
+      end else if (events_random && $urandom_range(0, 99) == 0) begin
+        int roll;
+        roll = $urandom_range(0, 9);
+        st_wdone_valid <= 1'b1;
+        st_wdone_two <= ($urandom_range(0, 3) == 0);
+        if (roll < 6) st_wdone_line <= pool[$urandom_range(0, NPOOL - 1)];
+        else if (roll < 8) st_wdone_line <= pool[$urandom_range(0, NPOOL - 1)] - 1'b1;
+        else st_wdone_line <= LINE_W'({$urandom, $urandom});
       end
       s_commit_valid <= ($urandom_range(0, 3) == 0);
       s_commit_age <= AGE_W'($urandom);
@@ -821,8 +853,9 @@ module dvl_trk_tb #(
   endtask
 
   // no-merge: after the event a request to the line in flight waits, then reads again,
-  // and a request right behind it merges onto the new read
+  // and a request right behind it merges onto the new read; a write of other lines changes nothing
   task automatic phase_nomerge(int event_kind);
+    bit other_line;
     int first;
     phase_id++;
     @(posedge clk);
@@ -833,8 +866,30 @@ module dvl_trk_tb #(
     wait_tk_done();
     while (!ar_count_line.exists(pool[0])) @(posedge clk);
     wait_cycles(2);
+    other_line = 0;
     case (event_kind)
-      0: st_done_req++;
+      0: begin
+        write_req_line = pool[0];
+        write_req_two = 0;
+        write_req++;
+      end
+      3: begin
+        write_req_line = pool[0] - 1'b1;
+        write_req_two = 1;
+        write_req++;
+      end
+      4: begin
+        write_req_line = pool[0] + 1'b1;
+        write_req_two = 1;
+        write_req++;
+        other_line = 1;
+      end
+      5: begin
+        write_req_line = pool[0] - 1'b1;
+        write_req_two = 0;
+        write_req++;
+        other_line = 1;
+      end
       1: begin
         flush_req_age = ops[op_next-1].age;
         flush_req++;
@@ -851,9 +906,15 @@ module dvl_trk_tb #(
     wait_cycles(30);
     if (ar_count_line[pool[0]] != 1) fail($sformatf("no-merge phase %0d: read issued while the old read was in flight", event_kind));
     drain($sformatf("no-merge %0d", event_kind));
-    if (ar_count_line[pool[0]] != 2) fail($sformatf("no-merge phase %0d: line read %0d times, expected twice", event_kind, ar_count_line[pool[0]]));
-    if (slots[first+1].serial == slots[first].serial) fail($sformatf("no-merge phase %0d: merged after the event", event_kind));
-    if (slots[first+2].serial != slots[first+1].serial) fail($sformatf("no-merge phase %0d: no merge behind the new read", event_kind));
+    if (other_line) begin
+      if (ar_count_line[pool[0]] != 1) fail($sformatf("no-merge phase %0d: line read %0d times after a write of other lines", event_kind, ar_count_line[pool[0]]));
+      if (slots[first+1].serial != slots[first].serial || slots[first+2].serial != slots[first].serial)
+        fail($sformatf("no-merge phase %0d: no merge after a write of other lines", event_kind));
+    end else begin
+      if (ar_count_line[pool[0]] != 2) fail($sformatf("no-merge phase %0d: line read %0d times, expected twice", event_kind, ar_count_line[pool[0]]));
+      if (slots[first+1].serial == slots[first].serial) fail($sformatf("no-merge phase %0d: merged after the event", event_kind));
+      if (slots[first+2].serial != slots[first+1].serial) fail($sformatf("no-merge phase %0d: no merge behind the new read", event_kind));
+    end
   endtask
 
   // Every buffer busy while a tracker is free. One read stays in flight after its slot is consumed,
@@ -951,6 +1012,9 @@ module dvl_trk_tb #(
     phase_nomerge(0);
     phase_nomerge(1);
     phase_nomerge(2);
+    phase_nomerge(3);
+    phase_nomerge(4);
+    phase_nomerge(5);
     phase_stream();
     if (BEATS > 1) phase_no_buffer();
     phase_random(3000, 80, 70, 60, 1, 80, 20);
