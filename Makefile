@@ -76,11 +76,14 @@ $(ELAB_TARGETS): elab-%:
 tb:
 	@test -n "$(CFG)" || { echo "tb: set CFG"; exit 1; }
 	@test -f dv/tb.f || { echo "tb: dv/tb.f is missing"; exit 1; }
+	@mkdir -p $(or $(TB_DIR),$(BUILD)/tb_$(CFG))
 	$(VERILATOR_TB) -F $(RTL)/dvl_$(CFG).f -F dv/tb.f $(RTL)/dvl_lint.vlt --Mdir $(or $(TB_DIR),$(BUILD)/tb_$(CFG)) $(TB_FLAGS)
 
+# the performance runs are part of the test target, because a missed target fails it
 test:
-	$(PYTHON) scripts/regress.py --list dv/tests/regress.txt --known dv/tests/known_issues.txt \
-		--rtl $(RTL) --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --tally $(BUILD)/logs/tally.txt
+	$(PYTHON) scripts/regress.py --list dv/tests/regress.txt dv/tests/perf.txt --known dv/tests/known_issues.txt \
+		--rtl $(RTL) --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --tally $(BUILD)/logs/tally.txt \
+		--perf $(BUILD)/perf/results.txt
 
 perf:
 	$(PYTHON) scripts/regress.py --list dv/tests/perf.txt --known dv/tests/known_issues.txt \

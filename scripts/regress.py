@@ -108,7 +108,7 @@ def run(binary, test, seed, plusargs, log_path, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", required=True, nargs="+")
     parser.add_argument("--known", required=True)
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--build", default="build")
@@ -118,7 +118,7 @@ def main():
     parser.add_argument("--perf")
     args = parser.parse_args()
 
-    entries = read_list(args.list)
+    entries = [fields for path in args.list for fields in read_list(path)]
     known = {tuple(fields[:3]): " ".join(fields[3:]) for fields in read_list(args.known, need_reason=True)}
     logs = os.path.join(args.build, "logs")
     os.makedirs(logs, exist_ok=True)
@@ -168,11 +168,13 @@ def main():
         return run(binary(tb_dir(key), key[1]), fields[1], fields[2], fields[3:], log_path, args.timeout)
 
     passed = failed = known_count = 0
+    outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(work, job): job for job in jobs}
         for future in concurrent.futures.as_completed(futures):
             fields, log_path = futures[future]
             status, detail, seconds = future.result()
+            outcome[log_path] = status
             line = " ".join(fields)
             reason = known.get(tuple(fields[:3]))
             if reason is not None:
@@ -195,13 +197,13 @@ def main():
             for fields, log_path in jobs:
                 if not os.path.exists(log_path):
                     continue
-                out.write(f"# {' '.join(fields)}\n")
+                out.write(f"# {' '.join(fields)}: {outcome.get(log_path, 'not run')}\n")
                 with open(log_path, errors="replace") as log:
                     out.writelines(text for text in log if text.startswith("PERF "))
         print(f"perf lines collected in {args.perf}")
 
     if not jobs:
-        print(f"no test listed in {args.list}")
+        print(f"no test listed in {' '.join(args.list)}")
     print(f"known issues: {known_count} (listed in {args.known})")
     print(f"{passed} passed, {failed} failed")
     if args.tally:

@@ -228,16 +228,6 @@ module dvl_tb_top
 
   function automatic void finish_test();
     int errors;
-    real value;
-    if (env.knobs.perf) begin
-      value = env.read_bandwidth();
-      $display("PERF %s %s %0.3f target %0.2f", env.knobs.perf_name, build_name(), value,
-               env.knobs.perf_target);
-      $display("lane writes %0.3f of the port between 10%% and 90%% of the stream", env.steady_bandwidth());
-      if (value < env.knobs.perf_target)
-        env.fail($sformatf("%s bandwidth %0.3f of the port is below %0.2f", env.knobs.perf_name, value,
-                           env.knobs.perf_target));
-    end
     errors = env.total_errors();
     $display("SUMMARY test=%s seed=%0d cycles=%0d dispatched=%0d completed=%0d squashed=%0d flushes=%0d sfences=%0d traps=%0d trims=%0d walks=%0d reads=%0d writes=%0d lane_writes=%0d resets=%0d",
              test_name, seed, cycle, env.ops_dispatched, env.ops_completed, env.ops_squashed,
@@ -343,6 +333,7 @@ module dvl_tb_top
     cfg.npreg = 1 << PREG_W;
     env = new(cfg, seed);
     env.test_name = test_name;
+    env.build_name = build_name();
     env.trace = $test$plusargs("TRACE");
     env.tlb_reach_bytes = TLB_SETS * TLB_WAYS * 4 * 4096;
     env.randomize_vrf();

@@ -49,6 +49,8 @@ class dvl_knobs;
   int b_lat_min = 1;
   int b_lat_max = 10;
   bit rd_interleave = 1;
+  // when set, every read returns its first beat this many cycles after AR and every write its B this many
+  // cycles after the last W beat, with no stall on any channel
   int fixed_latency = 0;
 
   // lanes
@@ -85,11 +87,6 @@ class dvl_knobs;
   int stall_from_beat = 1;
   int stall_release_delay = 30;
   int stall_max_cycles = 3000;
-
-  // performance measurement
-  bit perf = 0;
-  string perf_name = "";
-  real perf_target = 0.0;
 endclass
 
 // a step of the program: an op, or an action taken while the unit is idle
@@ -323,6 +320,7 @@ class dvl_env;
   dvl_rng rng;
   u64_t seed;
   string test_name;
+  string build_name;
 
   // design side and model side images
   dvl_mem dut_mem;
@@ -375,12 +373,18 @@ class dvl_env;
   bit stall_timed_out;
   longint stall_release_cycle = -1;
 
-  // lane write log for bandwidth
+  // port traffic for the performance tests
   longint lw_cycle[$];
   int lw_bytes[$];
   longint r_beats;
   longint r_first_cycle = -1;
   longint r_last_cycle = -1;
+  longint w_beats;
+  longint w_bytes;
+  longint w_first_cycle = -1;
+  longint w_last_cycle = -1;
+  longint reads_open_sum;
+  int reads_open_max;
 
   function new(dvl_cfg cfg, u64_t seed);
     this.cfg = cfg;
@@ -503,6 +507,21 @@ class dvl_env;
       lw_cycle.push_back(cycle);
       lw_bytes.push_back(bytes);
     end
+  endfunction
+
+  // a performance test measures from here on, after its warm-up ops have drained
+  function void restart_traffic();
+    lw_cycle.delete();
+    lw_bytes.delete();
+    r_beats = 0;
+    r_first_cycle = -1;
+    r_last_cycle = -1;
+    w_beats = 0;
+    w_bytes = 0;
+    w_first_cycle = -1;
+    w_last_cycle = -1;
+    reads_open_sum = 0;
+    reads_open_max = 0;
   endfunction
 
   // r beats per cycle from the first to the last beat of the stream

@@ -268,7 +268,8 @@ module dvl_tb_axi_mem
         (addr >> 6) == (env.knobs.stall_line >> 6) && env.stall_release_cycle < 0)
       env.stall_release_cycle = longint'(cycle) + env.knobs.stall_release_delay;
     b_resp.push_back(resp);
-    b_due.push_back(longint'(cycle) + longint'(env.rng.range(env.knobs.b_lat_min, env.knobs.b_lat_max)));
+    if (env.knobs.fixed_latency > 0) b_due.push_back(longint'(cycle) + env.knobs.fixed_latency);
+    else b_due.push_back(longint'(cycle) + longint'(env.rng.range(env.knobs.b_lat_min, env.knobs.b_lat_max)));
     env.writes_served++;
   endfunction
 
@@ -285,6 +286,10 @@ module dvl_tb_axi_mem
       w_data.push_back(m_axi_wdata);
       w_strb.push_back(m_axi_wstrb);
       w_last.push_back(m_axi_wlast);
+      env.w_beats++;
+      env.w_bytes += $countones(m_axi_wstrb);
+      if (env.w_first_cycle < 0) env.w_first_cycle = longint'(cycle);
+      env.w_last_cycle = longint'(cycle);
     end
     if (aw_len.size() > 0 && w_data.size() >= aw_len[0] + 1) perform_write();
 
@@ -322,6 +327,10 @@ module dvl_tb_axi_mem
         if (arready_q && m_axi_arvalid) accept_read();
         read_channel();
         write_channels();
+
+        // reads outstanding over the measured stream
+        if (env.r_first_cycle >= 0) env.reads_open_sum += reads.size();
+        if (reads.size() > env.reads_open_max) env.reads_open_max = reads.size();
 
         // directed stall release, by a write to the line or by time
         if (env.stall_hit && !env.stall_release) begin

@@ -1,6 +1,5 @@
 function automatic dvl_test_base dvl_make_test(string name);
   dvl_test_base test;
-  dvl_test_perf_stream perf;
   case (name)
     "us_load": begin
       dvl_test_us_load t = new();
@@ -48,10 +47,20 @@ function automatic dvl_test_base dvl_make_test(string name);
       test = t;
     end
     "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin
-      perf = new();
-      perf.misaligned = name == "perf_stream_misaligned";
-      perf.small_pages = name == "perf_stream_4k";
-      test = perf;
+      dvl_test_perf_stream t = new();
+      t.misaligned = name == "perf_stream_misaligned";
+      t.small_pages = name == "perf_stream_4k";
+      test = t;
+    end
+    "perf_gather", "perf_gather_miss", "perf_gather_store": begin
+      dvl_test_perf_gather t = new();
+      t.tlb_misses = name == "perf_gather_miss";
+      t.store_every = name == "perf_gather_store" ? 8 : 0;
+      test = t;
+    end
+    "perf_store": begin
+      dvl_test_perf_store t = new();
+      test = t;
     end
     default: return null;
   endcase

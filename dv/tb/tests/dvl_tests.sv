@@ -444,48 +444,6 @@ class dvl_test_us_flush extends dvl_test_base;
   endfunction
 endclass
 
-// lmul = 8 unit-stride load stream at a fixed 60-cycle latency, measured at the lane writes
-class dvl_test_perf_stream extends dvl_test_base;
-  bit misaligned;
-  bit small_pages;
-
-  virtual function void configure(dvl_env env);
-    dvl_uop op;
-    int op_bytes;
-    int ops;
-    u64_t va;
-    u64_t base;
-    apply_plusargs();
-    no_backpressure(env);
-    env.knobs.fixed_latency = 60;
-    env.knobs.ptw_lat_min = 40;
-    env.knobs.ptw_lat_max = 40;
-    env.knobs.perf = 1;
-    env.knobs.perf_target = 0.90;
-    env.knobs.perf_name = small_pages ? "unit_stride_4k_stream" :
-        (misaligned ? "unit_stride_misaligned" : "unit_stride_aligned");
-    op_bytes = 8 * env.cfg.vlenb();
-    va = 64'h0000_0010_4000_0000;
-    if (small_pages) begin
-      // a stream past the tlb reach, so every page misses
-      ops = (env.tlb_reach_bytes + env.tlb_reach_bytes / 4) / op_bytes;
-      start_paging(env, 4'd8, 64'h0010_0000);
-      for (int i = 0; i < ops * op_bytes / 4096 + 2; i++)
-        pt.map(va + (u64_t'(i) << 12), 64'h0400_0000 + (u64_t'(env.rng.range(0, 65535)) << 12), 0, FLAGS_RW);
-    end else begin
-      ops = 64;
-      start_paging(env, 4'd8, 64'h0010_0000);
-      pt.map(va, 64'h4000_0000, 2, FLAGS_RW);
-    end
-    base = va + (misaligned ? 64'd24 : 64'd0);
-    for (int i = 0; i < ops; i++) begin
-      op = unit_op(0, 64, 64, 3, 0, 0, base + u64_t'(i * op_bytes));
-      op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
-      env.add(item_of(op));
-    end
-  endfunction
-endclass
-
 // every class of op from the shared generator, with flushes, fences and backpressure
 class dvl_test_random_mix extends dvl_test_base;
   dvl_op_gen gen;
