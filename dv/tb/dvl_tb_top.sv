@@ -150,12 +150,12 @@ module dvl_tb_top
   wire [1:0] m_axi_rresp;
   wire m_axi_rlast;
 
-  // apb, idle in these tests
-  wire s_apb_psel = 1'b0;
-  wire s_apb_penable = 1'b0;
-  wire s_apb_pwrite = 1'b0;
-  wire [11:0] s_apb_paddr = 12'd0;
-  wire [31:0] s_apb_pwdata = 32'd0;
+  // apb, driven by the issue model between ops
+  wire s_apb_psel;
+  wire s_apb_penable;
+  wire s_apb_pwrite;
+  wire [11:0] s_apb_paddr;
+  wire [31:0] s_apb_pwdata;
   wire [31:0] s_apb_prdata;
   wire s_apb_pready;
   wire s_apb_pslverr;
@@ -373,6 +373,7 @@ module dvl_tb_top
     if (!idle) env.fail("idle is low after every op completed");
     env.drain_events(64'h7fff_ffff_ffff_ffff);
     env.sb.check_final(env.dut_mem, env.dut_vrf);
+    env.ni.check_final();
     test.final_check(env);
     finish_test();
   end

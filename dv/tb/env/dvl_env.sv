@@ -98,7 +98,8 @@ typedef enum int {
   ITEM_CSR,
   ITEM_SFENCE,
   ITEM_DRAIN,
-  ITEM_ACTION
+  ITEM_ACTION,
+  ITEM_APB
 } dvl_item_kind_e;
 
 class dvl_action;
@@ -116,6 +117,7 @@ typedef enum int {
   EV_FLUSH,
   EV_CPL,
   EV_COMMIT,
+  EV_NI_ACCESS,
   EV_KINDS
 } dvl_event_kind_e;
 
@@ -132,6 +134,10 @@ class dvl_event;
   bit [7:0] be;
   u64_t pa;
   int id;
+  int len;
+  int size;
+  bit [3:0] cache;
+  bit write;
 endclass
 
 class dvl_flight;
@@ -175,6 +181,10 @@ class dvl_op_item;
 
   dvl_action action;
 
+  // apb write step
+  bit [11:0] apb_addr;
+  bit [31:0] apb_data;
+
   function dvl_op_item clone();
     dvl_op_item other;
     other = new();
@@ -194,6 +204,8 @@ class dvl_op_item;
     other.rs2_valid = rs2_valid;
     other.sfence_asid = sfence_asid;
     other.action = action;
+    other.apb_addr = apb_addr;
+    other.apb_data = apb_data;
     return other;
   endfunction
 endclass
@@ -315,6 +327,100 @@ class dvl_op_util;
   endfunction
 endclass
 
+class dvl_ni_op;
+  dvl_uop op;
+  dvl_ni_access_t expected[$];
+  bit committed;
+endclass
+
+// the device side of non-idempotent regions: program order, one element per access, after commit
+class dvl_ni_checker;
+  dvl_cfg cfg;
+  dvl_ni_op ops[$];
+  int errors;
+  int accesses;
+  bit read_open;
+  int read_id;
+
+  function new(dvl_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  protected function void error(string text);
+    errors++;
+    if (errors <= 50) $display("NI ERROR %s", text);
+  endfunction
+
+  protected function bit younger(bit [31:0] a, bit [31:0] b);
+    bit [31:0] mask;
+    bit [31:0] diff;
+    mask = (cfg.age_w >= 32) ? 32'hffff_ffff : (32'd1 << cfg.age_w) - 1;
+    diff = (a - b) & mask;
+    return diff != 0 && diff < (32'd1 << (cfg.age_w - 1));
+  endfunction
+
+  function void on_dispatch(dvl_uop op, dvl_ref_effects fx);
+    dvl_ni_op entry;
+    entry = new();
+    entry.op = op;
+    entry.expected = fx.ni;
+    ops.push_back(entry);
+  endfunction
+
+  function void on_commit(bit [31:0] age);
+    foreach (ops[n]) if (!younger(ops[n].op.age, age)) ops[n].committed = 1;
+    while (ops.size() > 0 && ops[0].committed && ops[0].expected.size() == 0) void'(ops.pop_front());
+  endfunction
+
+  function void on_flush(bit [31:0] age);
+    while (ops.size() > 0 && younger(ops[$].op.age, age)) begin
+      if (ops[$].committed) error($sformatf("flush of a committed op: %s", ops[$].op.sprint()));
+      void'(ops.pop_back());
+    end
+  endfunction
+
+  // every access that a memory region marked non-idempotent sees, reads at the ar handshake
+  function void on_access(dvl_event e);
+    dvl_ni_op owner;
+    dvl_ni_access_t want;
+    string what;
+    accesses++;
+    what = $sformatf("pa=%h len=%0d size=%0d cache=%b cycle=%0d", e.pa, e.len, e.size, e.cache, e.cycle);
+    if (e.write) what = {"write ", what};
+    else what = {"read ", what};
+    if (e.len != 0 || e.cache != 4'b0000) error($sformatf("non-idempotent %s is not a single element access", what));
+    if (!e.write) begin
+      if (read_open) error($sformatf("non-idempotent %s while read id %0d is outstanding", what, read_id));
+      read_open = 1;
+      read_id = e.id;
+    end
+    owner = null;
+    foreach (ops[n]) if (owner == null && ops[n].expected.size() > 0) owner = ops[n];
+    if (owner == null) begin
+      error($sformatf("non-idempotent %s belongs to no op", what));
+      return;
+    end
+    want = owner.expected[0];
+    if (!owner.committed) error($sformatf("non-idempotent %s before commit of %s", what, owner.op.sprint()));
+    if (want.pa != e.pa || want.write != e.write || (1 << e.size) != want.bytes)
+      error($sformatf("non-idempotent %s, expected a %0d-byte access (write %0d) of pa=%h next for %s", what,
+                      want.bytes, want.write, want.pa, owner.op.sprint()));
+    void'(owner.expected.pop_front());
+  endfunction
+
+  function void on_read_done(int id);
+    if (read_open && id == read_id) read_open = 0;
+  endfunction
+
+  function void check_final();
+    foreach (ops[n])
+    if (ops[n].expected.size() > 0)
+      error($sformatf("%0d non-idempotent accesses never made, first pa=%h, by %s", ops[n].expected.size(),
+                      ops[n].expected[0].pa, ops[n].op.sprint()));
+    $display("NI SUMMARY accesses=%0d errors=%0d", accesses, errors);
+  endfunction
+endclass
+
 class dvl_env;
   dvl_cfg cfg;
   dvl_xlate_cfg xcfg;
@@ -331,6 +437,7 @@ class dvl_env;
   dvl_vrf model_vrf;
   dvl_ref_model model;
   dvl_scoreboard sb;
+  dvl_ni_checker ni;
 
   dvl_op_item steps[$];
 
@@ -413,14 +520,27 @@ class dvl_env;
 
   function void deliver(dvl_event e);
     case (e.kind)
-      EV_DISPATCH: sb.on_dispatch(e.op);
+      EV_DISPATCH: begin
+        sb.on_dispatch(e.op);
+        ni.on_dispatch(e.op, sb.ops[$].fx);
+      end
       EV_LANE_WRITE: sb.on_lane_write(e.preg, e.row, e.lane, e.data, e.be, e.cycle);
       EV_AXI_READ: sb.on_axi_read(e.pa, e.id, e.cycle);
       EV_AXI_WRITE: sb.on_axi_write(e.pa, e.data[7:0], e.cycle);
-      EV_AXI_READ_DONE: sb.on_axi_read_done(e.id, e.cycle);
-      EV_FLUSH: sb.on_flush(e.age, e.cycle);
+      EV_AXI_READ_DONE: begin
+        sb.on_axi_read_done(e.id, e.cycle);
+        ni.on_read_done(e.id);
+      end
+      EV_FLUSH: begin
+        sb.on_flush(e.age, e.cycle);
+        ni.on_flush(e.age);
+      end
       EV_CPL: sb.on_cpl(e.cpl, e.cycle);
-      EV_COMMIT: sb.on_commit(e.age, e.cycle);
+      EV_COMMIT: begin
+        sb.on_commit(e.age, e.cycle);
+        ni.on_commit(e.age);
+      end
+      EV_NI_ACCESS: ni.on_access(e);
       default: ;
     endcase
   endfunction
@@ -479,16 +599,18 @@ class dvl_env;
     model.errs = errs;
     sb = new(cfg, model, model_mem, model_vrf);
     sb.attach_dut_vrf(dut_vrf);
+    ni = new(cfg);
   endfunction
 
   function int total_errors();
-    return errors + sb_errors_before_reset + (sb != null ? sb.errors : 0);
+    return errors + sb_errors_before_reset + (sb != null ? sb.errors : 0) + (ni != null ? ni.errors : 0);
   endfunction
 
   // a reset abandons every op in flight, so checking restarts from the design's state
   function void resync_after_reset();
     drain_events(64'h7fff_ffff_ffff_ffff);
     if (sb != null) sb_errors_before_reset += sb.errors;
+    if (ni != null) sb_errors_before_reset += ni.errors;
     steps.delete();
     start_model();
   endfunction

@@ -16,6 +16,7 @@ module dvl_tb_axi_mem
     input  [           7:0] m_axi_awlen,
     input  [           2:0] m_axi_awsize,
     input  [           1:0] m_axi_awburst,
+    input  [           3:0] m_axi_awcache,
     input                   m_axi_wvalid,
     output                  m_axi_wready,
     input  [AXI_DATA_W-1:0] m_axi_wdata,
@@ -32,6 +33,7 @@ module dvl_tb_axi_mem
     input  [           7:0] m_axi_arlen,
     input  [           2:0] m_axi_arsize,
     input  [           1:0] m_axi_arburst,
+    input  [           3:0] m_axi_arcache,
     output                  m_axi_rvalid,
     input                   m_axi_rready,
     output reg [  AXI_ID_W-1:0] m_axi_rid,
@@ -107,6 +109,29 @@ module dvl_tb_axi_mem
     env.post(e);
   endfunction
 
+  // accesses to regions the attribute table marks non-idempotent go to the device-order check
+  function automatic void log_device(u64_t addr, int len, int size, bit [3:0] cache, int id, bit write);
+    dvl_event e;
+    bit [2:0] attr;
+    attr = env.model.attributes(addr);
+    if (!attr[0]) begin
+      if (cache != 4'b0011)
+        env.fail($sformatf("cycle %0d: access of idempotent memory at %h (write %0d) with cache %b", cycle,
+                           addr, write, cache));
+      return;
+    end
+    e = new();
+    e.kind = EV_NI_ACCESS;
+    e.cycle = longint'(cycle);
+    e.pa = addr;
+    e.len = len;
+    e.size = size;
+    e.cache = cache;
+    e.id = id;
+    e.write = write;
+    env.post(e);
+  endfunction
+
   function automatic u64_t beat_addr(u64_t addr, int size, int beat);
     u64_t aligned;
     aligned = addr & ~((u64_t'(1) << size) - 1);
@@ -152,6 +177,7 @@ module dvl_tb_axi_mem
       env.stall_release = 0;
       env.stall_release_cycle = -1;
     end
+    log_device(b.addr, b.len, b.size, m_axi_arcache, b.id, 0);
     reads.push_back(b);
     env.reads_served++;
     post(EV_AXI_READ, b.addr & ~u64_t'(63), b.id, 8'd0);
@@ -278,6 +304,7 @@ module dvl_tb_axi_mem
       aw_addr.push_back(u64_t'(m_axi_awaddr));
       aw_len.push_back(int'(m_axi_awlen));
       aw_size.push_back(int'(m_axi_awsize));
+      log_device(u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0, 1);
       if (m_axi_awburst != 2'b01)
         env.fail($sformatf("cycle %0d: write burst type %0d at %h", cycle, m_axi_awburst, m_axi_awaddr));
     end

@@ -59,6 +59,15 @@ module dvl_tb_issue
     output reg csr_mxr,
     input idle,
 
+    output            s_apb_psel,
+    output            s_apb_penable,
+    output reg        s_apb_pwrite,
+    output reg [11:0] s_apb_paddr,
+    output reg [31:0] s_apb_pwdata,
+    input      [31:0] s_apb_prdata,
+    input             s_apb_pready,
+    input             s_apb_pslverr,
+
     output reg done
 );
 
@@ -68,6 +77,8 @@ module dvl_tb_issue
   localparam int RUN = 0;
   localparam int SFENCE_WAIT = 1;
   localparam int SFENCE_SEND = 2;
+  localparam int APB_SETUP = 3;
+  localparam int APB_ACCESS = 4;
 
   dvl_env env;
   dvl_flight flights[$];
@@ -78,6 +89,10 @@ module dvl_tb_issue
   bit flush_q;
   bit cpl_ready_q;
   bit sfence_q;
+  bit apb_sel_q;
+  bit apb_enable_q;
+  bit apb_readback;
+  bit [31:0] apb_expect;
   bit in_reset;
   int state;
 
@@ -108,12 +123,16 @@ module dvl_tb_issue
   reg flush_r;
   reg cpl_ready_r;
   reg sfence_r;
+  reg apb_sel_r;
+  reg apb_enable_r;
 
   assign s_uop_valid = uop_valid_r && !rst;
   assign s_commit_valid = commit_r && !rst;
   assign s_flush_valid = flush_r && !rst;
   assign m_cpl_ready = cpl_ready_r && !rst;
   assign s_sfence_valid = sfence_r && !rst;
+  assign s_apb_psel = apb_sel_r && !rst;
+  assign s_apb_penable = apb_enable_r && !rst;
 
   function automatic bit younger(bit [AGE_W-1:0] a, bit [AGE_W-1:0] b);
     bit [AGE_W-1:0] diff;
@@ -137,7 +156,17 @@ module dvl_tb_issue
     flush_q = 0;
     cpl_ready_q = 0;
     sfence_q = 0;
+    apb_sel_q = 0;
+    apb_enable_q = 0;
     state = RUN;
+    for (int n = 0; n < 8; n++) begin
+      env.xcfg.attr_en[n] = 0;
+      env.xcfg.attr_ni[n] = 0;
+      env.xcfg.attr_noload[n] = 0;
+      env.xcfg.attr_nostore[n] = 0;
+      env.xcfg.attr_size[n] = 0;
+      env.xcfg.attr_base[n] = 0;
+    end
     next_age = AGE_W'(env.rng.range(0, (1 << AGE_W) - 1));
     last_retired_age = next_age - 1;
     trap_pending = 0;
@@ -541,6 +570,65 @@ module dvl_tb_issue
     state = SFENCE_SEND;
   endfunction
 
+  // attribute table register as software reads it back after a write
+  function automatic bit [31:0] attr_register(bit [11:0] addr);
+    int region;
+    region = int'(addr[6:4]);
+    if (addr[11:7] != 0) return 0;
+    case (addr[3:0])
+      4'h0:
+      return {18'd0, 6'(env.xcfg.attr_size[region]), 4'd0, env.xcfg.attr_nostore[region],
+              env.xcfg.attr_noload[region], env.xcfg.attr_ni[region], env.xcfg.attr_en[region]};
+      4'h4: return {env.xcfg.attr_base[region][31:12], 12'd0};
+      4'h8: return {16'd0, env.xcfg.attr_base[region][47:32]};
+      default: return 0;
+    endcase
+  endfunction
+
+  // the write takes effect at the end of its access phase, on both sides
+  function automatic void apb_write_done();
+    int region;
+    region = int'(s_apb_paddr[6:4]);
+    if (s_apb_paddr[11:7] == 0)
+      case (s_apb_paddr[3:0])
+        4'h0: begin
+          env.xcfg.attr_en[region] = s_apb_pwdata[0];
+          env.xcfg.attr_ni[region] = s_apb_pwdata[1];
+          env.xcfg.attr_noload[region] = s_apb_pwdata[2];
+          env.xcfg.attr_nostore[region] = s_apb_pwdata[3];
+          env.xcfg.attr_size[region] = int'(s_apb_pwdata[13:8]);
+        end
+        4'h4: env.xcfg.attr_base[region][31:12] = s_apb_pwdata[31:12];
+        4'h8: env.xcfg.attr_base[region][47:32] = s_apb_pwdata[15:0];
+        default: ;
+      endcase
+  endfunction
+
+  function automatic void apb_step();
+    if (state == APB_SETUP) begin
+      apb_enable_q = 1;
+      state = APB_ACCESS;
+      return;
+    end
+    if (!s_apb_pready) return;
+    if (s_apb_pslverr) env.fail($sformatf("cycle %0d: apb pslverr at offset %h", cycle, s_apb_paddr));
+    if (apb_readback) begin
+      if (s_apb_prdata != apb_expect)
+        env.fail($sformatf("cycle %0d: attribute register %h reads %h, expected %h", cycle, s_apb_paddr,
+                           s_apb_prdata, apb_expect));
+      apb_sel_q = 0;
+      apb_enable_q = 0;
+      state = RUN;
+      return;
+    end
+    apb_write_done();
+    apb_readback = 1;
+    apb_expect = attr_register(s_apb_paddr);
+    s_apb_pwrite <= 0;
+    apb_enable_q = 0;
+    state = APB_SETUP;
+  endfunction
+
   // program steps other than ops wait for an empty, idle unit
   function automatic void dispatch();
     dvl_op_item item;
@@ -567,6 +655,15 @@ module dvl_tb_issue
       end
       ITEM_SFENCE: present_sfence(item.rs1_valid, item.vaddr, item.rs2_valid, item.sfence_asid);
       ITEM_ACTION: item.action.apply(env);
+      ITEM_APB: begin
+        apb_sel_q = 1;
+        apb_enable_q = 0;
+        apb_readback = 0;
+        s_apb_pwrite <= 1;
+        s_apb_paddr <= item.apb_addr;
+        s_apb_pwdata <= item.apb_data;
+        state = APB_SETUP;
+      end
       default: ;
     endcase
   endfunction
@@ -588,6 +685,7 @@ module dvl_tb_issue
       env.sfences++;
       state = RUN;
     end
+    if (state == APB_SETUP || state == APB_ACCESS) apb_step();
 
     release_quarantine();
     release_late();
@@ -671,6 +769,8 @@ module dvl_tb_issue
       flush_r <= flush_q;
       cpl_ready_r <= cpl_ready_q;
       sfence_r <= sfence_q;
+      apb_sel_r <= apb_sel_q;
+      apb_enable_r <= apb_enable_q;
     end
   end
 

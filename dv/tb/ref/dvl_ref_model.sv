@@ -3,6 +3,13 @@ typedef struct {
   bit [7:0] data;
 } dvl_mem_write_t;
 
+// one access to a non-idempotent region, as the device must see it
+typedef struct {
+  u64_t pa;
+  int bytes;
+  bit write;
+} dvl_ni_access_t;
+
 // what one executed op did to the model state, and how to take it back
 class dvl_ref_effects;
   // register bytes written by a load, keyed by preg * vlenb + offset
@@ -13,6 +20,9 @@ class dvl_ref_effects;
   // store bytes in write-channel order, and the transaction that failed
   dvl_mem_write_t writes[$];
   dvl_mem_write_t fail_writes[$];
+
+  // non-idempotent accesses in device order, the failing one included
+  dvl_ni_access_t ni[$];
 
   // undo log, in write order
   u64_t undo_pa[$];
@@ -361,6 +371,14 @@ class dvl_ref_model;
     end
   endfunction
 
+  protected function void note_ni(u64_t pa, bit write);
+    dvl_ni_access_t access;
+    access.pa = pa;
+    access.bytes = eew;
+    access.write = write;
+    fx.ni.push_back(access);
+  endfunction
+
   // execution
 
   function dvl_cpl execute(dvl_uop op, dvl_mem mem, dvl_vrf vrf);
@@ -417,6 +435,7 @@ class dvl_ref_model;
         for (int field = 0; field < nseg; field++) begin
           va = field_va(element, field);
           fault = check_field(va, pa, ni);
+          if (fault == FAULT_NONE && ni) note_ni(pa, 0);
           if (fault == FAULT_NONE && beat_fails(pa & ~u64_t'(cfg.beat_bytes() - 1)))
             fault = FAULT_ACCESS;
           if (fault != FAULT_NONE) begin
@@ -532,6 +551,7 @@ class dvl_ref_model;
 
         // beats of the burst
         fails = 0;
+        if (txn_ni) note_ni(pieces[first].pa, 1);
         if (txn_ni) begin
           fails = beat_fails(pieces[first].pa & ~u64_t'(cfg.beat_bytes() - 1));
         end else begin

@@ -47,6 +47,28 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.contiguous_only = name == "random_contiguous";
       test = t;
     end
+    "seg_fault", "seg_straddle": begin
+      dvl_test_seg_fault t = new();
+      t.straddle = name == "seg_straddle";
+      test = t;
+    end
+    "whole_mask_fault": begin
+      dvl_test_whole_mask_fault t = new();
+      test = t;
+    end
+    "ff_resume", "ff_resume_seg": begin
+      dvl_test_ff_resume t = new();
+      t.segments = name == "ff_resume_seg";
+      test = t;
+    end
+    "ni_order": begin
+      dvl_test_ni_order t = new();
+      test = t;
+    end
+    "random_faults": begin
+      dvl_test_random_faults t = new();
+      test = t;
+    end
     "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin
       perf = new();
       perf.misaligned = name == "perf_stream_misaligned";
