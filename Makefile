@@ -15,6 +15,9 @@ JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
 
+# compile jobs of one testbench build; the runners build several at once
+TB_BUILD_JOBS ?= 2
+
 # mutant builds compile the model without optimisation, because each one runs a single short test
 MUTANT_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -28,7 +31,7 @@ YOSYS ?= yosys
 STA ?= sta
 
 VERILATOR_LINT := $(VERILATOR) --lint-only --quiet-stats -Wall --top-module dvl_top -I$(RTL)
-VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -j 0 \
+VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(TB_BUILD_JOBS) \
 	--x-assign unique --x-initial unique --top-module dvl_tb_top -I$(RTL)
 
 # asap7 slow corner, rvt
