@@ -346,6 +346,10 @@ class dvl_env;
   int traps;
   int trims;
 
+  // completions taken, with their ops, in the order taken
+  dvl_cpl cpl_log[$];
+  dvl_uop cpl_ops[$];
+
   // neighbour status
   int walks_outstanding;
   int walks_served;

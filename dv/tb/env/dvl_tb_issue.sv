@@ -370,6 +370,8 @@ module dvl_tb_issue
       e.cpl = c;
       env.post(e);
     end
+    env.cpl_log.push_back(c);
+    env.cpl_ops.push_back(f.op);
     f.completed = 1;
     f.trapped = m_cpl_status == 2'd1;
     env.ops_completed++;
