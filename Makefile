@@ -89,6 +89,10 @@ perf:
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
 
+# qemu expectation files of the bare-metal programs, outside CI (needs gcc-riscv64-unknown-elf and qemu-system-misc)
+cases:
+	$(PYTHON) dv/tests/cases/run_cases.py
+
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
 		--timeout $(MUTANT_TIMEOUT) --jobs $(JOBS) --tb-flags '$(MUTANT_TB_FLAGS)' \
