@@ -42,6 +42,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_us_flush t = new();
       test = t;
     end
+    "cases": begin
+      dvl_test_cases t = new();
+      test = t;
+    end
     "random_mix", "random_contiguous": begin
       dvl_test_random_mix t = new();
       t.contiguous_only = name == "random_contiguous";
