@@ -123,6 +123,10 @@ reported but do not fail the target.
        after a store completion, a flush and a cancellation, every buffer
        busy while a tracker is free, reordered and interleaved reads with
        error beats, a reset in mid-traffic
+   * - ``cases``
+     - the bare-metal programs run on QEMU (see `Reference programs`_), one
+       op at a time from the memory and registers QEMU started with; seeds 3
+       and 4 run the segment program alone
    * - ``perf_stream``, ``perf_stream_misaligned``, ``perf_stream_4k``
      - LMUL=8 unit-stride load streams at a fixed 60-cycle latency, line
        aligned, off a line boundary, and over 4 KB pages past the TLB reach
@@ -131,6 +135,143 @@ reported but do not fail the target.
 The shipped builds run every test. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load`` and
 ``us_store`` runs and the unit testbenches.
+
+Reference programs
+------------------
+
+Fault-only-first trimming and vstart resume are also checked against an
+independent implementation. The requirements name Spike, which is not served
+as a package here, so the programs run on QEMU's riscv64 system emulator
+instead (``qemu-system-riscv64`` 10.0 from the Debian package
+``qemu-system-misc``, machine ``virt`` with 128 MiB of RAM, ``-cpu
+rv64,v=true,vlen=N,elen=64,rvv_ta_all_1s=true,rvv_ma_all_1s=true -bios
+none``). They are built with ``gcc-riscv64-unknown-elf`` from
+``dv/tests/cases/start.S``, ``case.c`` and ``link.ld``. Each case is one set
+of preprocessor definitions in ``dv/tests/cases/run_cases.py``, which builds
+it, runs it at VLEN 1024 (server) and 256 (edge), and writes the UART dump to
+``dv/tests/cases/expected/<case>.vlen<N>.txt``. ``make cases`` regenerates
+the files outside CI. The files are committed, so ``make test`` needs neither
+QEMU nor the cross compiler.
+
+A program fills its memory window with bytes below 0x80 and v8 to v15 with
+bytes from 0x80 to 0xfe, the same in every register, so that loaded data,
+old contents and agnostic ones can be told apart. It sets vtype and vl with
+``vsetvli``, loads v0, writes vstart, and runs one instruction on the group
+at v8. A trap handler in M mode records mcause, mtval and vstart and steps
+over the instruction. The program then dumps vl, the trap, v8 to v15 and the
+window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - in QEMU
+     - in the testbench
+   * - access fault (cause 5 or 7)
+     - M mode, no translation, every address from 0x8800_0000 (the end of
+       RAM) answers with a bus decode error
+     - Bare mode at privilege M, the memory answers DECERR on every beat from
+       0x8800_0000
+   * - page fault (cause 13 or 15)
+     - S mode, Sv39, virtual pages 0x4000_0000 and 0x4000_1000 mapped to the
+       swapped physical pages 0x87f0_1000 and 0x87f0_0000 (R, W, A and D
+       set), page 0x4000_2000 unmapped
+     - the same mapping built in memory for the walker model, which answers
+       page fault for the unmapped page
+
+The test ``cases`` reads the list ``cases.txt`` (``+CASE_LIST`` names
+another, ``+CASES`` another folder) and, for each case, writes the window
+and every register of both images while the unit is idle, then sends the op
+through the issue-logic model with the same vtype, vl, vstart, base, mask
+and store data. A missing or malformed file fails the test. The unit's
+results are compared with QEMU's, not with the reference model, although the
+scoreboard checks the same run against the model as in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result of the unit
+     - expected value from QEMU
+   * - completion status
+     - TRAP when the handler ran, TRIM when a fault-only-first load left vl
+       below the value set, OK otherwise
+   * - cause, tval and vstart on TRAP
+     - mcause, mtval and vstart read in the handler
+   * - vl on TRIM
+     - vl after the instruction
+   * - destination group (loads)
+     - the group's bytes after the instruction
+   * - memory
+     - the window after the instruction
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - instruction and condition
+   * - ``ff8_trim``, ``ff64_trim_m8_ta``, ``ff32_sew8_trim``
+     - ``vle8ff.v``, ``vle64ff.v`` at LMUL 8 with vta = 1, and ``vle32ff.v``
+       at SEW 8 (EMUL 2), running past the end of RAM after k > 0 elements
+   * - ``ff16_trim_masked``
+     - masked ``vle16ff.v`` with vma = 1 whose element 21, the first past the
+       end, is masked off, trimmed to vl = 22
+   * - ``ff32_first_traps``
+     - ``vle32ff.v`` whose element 0 is past the end, a trap
+   * - ``ff32_vstart_at_fault``, ``ff8_vstart_trim``
+     - ``vle32ff.v`` with vstart = 6 on the first element past the end
+       (trimmed to vl = 6), and ``vle8ff.v`` with vstart = 3
+   * - ``ff16_first_masked_off``
+     - masked ``vle16ff.v`` whose element 0 lies before the end but is masked
+       off, and whose element 1 is past it, trimmed to vl = 1
+   * - ``le32_trap_masked``, ``le64_vstart_trap``
+     - masked ``vle32.v`` with vta = vma = 1 and ``vle64.v`` with vstart = 2,
+       trapping on the end of RAM
+   * - ``se16_trap``
+     - ``vse16.v`` trapping on the end of RAM after 11 elements
+   * - ``se64_vstart_masked``, ``le8_vstart_ta_ma``, ``le16_vstart_past_vl``
+     - masked ``vse64.v`` with vstart = 3, masked ``vle8.v`` with vstart = 17
+       and both policies agnostic, and ``vle16.v`` with vstart above vl
+   * - ``pf_ff32_trim``, ``pf_ff8_first_traps``
+     - ``vle32ff.v`` trimmed and ``vle8ff.v`` trapping on the unmapped page
+   * - ``pf_se32_trap_masked``, ``pf_le64_vstart_trap``
+     - masked ``vse32.v`` and ``vle64.v`` with vstart = 1, trapping on the
+       unmapped page
+   * - ``pf_le16_cross_vstart``, ``pf_se8_cross_vstart``
+     - ``vle16.v`` and ``vse8.v`` with vstart > 0 across the two mapped pages
+   * - ``seg2ff32_trim`` (list ``segment_cases.txt``)
+     - ``vlseg2e32ff.v`` trimmed at the segment that runs past the end of RAM
+
+Where RVV 1.0 leaves a choice to the implementation, a result is compared
+only where QEMU makes the choice that :doc:`interface` fixes:
+
+* Agnostic elements. QEMU leaves them undisturbed by default, so the
+  programs run with ``rvv_ta_all_1s`` and ``rvv_ma_all_1s``, which write all
+  ones as the specification does. They are compared.
+* Trimming point. RVV 1.0 lets a fault-only-first load trim vl at any
+  element above 0. QEMU trims at the first active element whose access
+  would fault, which is the specification's rule, so the trimmed vl is
+  compared.
+* Bytes past a trimmed vl with vta = 1. QEMU treats them as tail and writes
+  all ones, while the specification leaves them unwritten. They are not
+  compared, and the test prints how many bytes it left out (984 in the
+  server build and 216 in the edge build, all in ``ff64_trim_m8_ta``). The
+  other trimmed loads have vta = 0 and are compared in full.
+* vl after a trap. When element 0 of a fault-only-first load lies in
+  unmapped physical memory, QEMU sets vl to the next active element before
+  it raises the access fault (``ff32_first_traps`` ends with vl = 1), although
+  RVV 1.0 leaves vl unchanged on a trap. The unit reports no vl with TRAP, so
+  vl after a trap is not compared.
+* The failing store line. On DECERR the unit has put the failing line on the
+  bus, which the specification allows to change memory, and the testbench
+  memory leaves it unchanged. QEMU writes nothing from the end of RAM on.
+  The window ends at the end of RAM, so those bytes are not compared.
+
+``make test`` runs ``cases`` on seeds 1 (server) and 2 (edge), which pass,
+and the segment program on seeds 3 and 4, which fail because segment access
+is not built and are listed in ``dv/tests/known_issues.txt``. The cases run
+one at a time on an idle unit with mild backpressure, so they do not test
+faults among other ops in flight. Strided and indexed programs are not in
+the set.
 
 Protocol models
 ---------------

@@ -98,13 +98,13 @@ Bandwidth is counted as R beats per cycle between the first and the last beat of
 
 - Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`). The gather targets are not measured.
 - Loads from non-idempotent regions are not held until commit and go out as ordinary line reads. Stores to them are written one element per transaction, as specified.
-- The directed set of bare-metal programs for QEMU is not written yet.
+- The segment fault-only-first program of the QEMU set (`seg2ff32_trim`) fails, because segment access is not built (`cases` seeds 3 and 4 in `dv/tests/known_issues.txt`).
 - The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
 - Coverage, formal proofs and `make pnr` are not set up yet.
 
 ## Reference programs
 
-The directed set of bare-metal vector-memory programs is to be built with `gcc-riscv64-unknown-elf`. Spike is not served as a package here, so QEMU's riscv64 system emulator (`qemu-system-riscv64` from the Debian package `qemu-system-misc`, run with `-cpu rv64,v=true,vlen=N,elen=64`) is the nearest package and will give the expected registers for that set.
+The requirements ask for fault-only-first trimming and vstart resume to match Spike on bare-metal RV64GCV programs. Spike is not served as a package here, so the nearest one is used instead: QEMU's riscv64 system emulator (`qemu-system-riscv64` 10.0 from the Debian package `qemu-system-misc`, run as `-M virt -cpu rv64,v=true,vlen=N,elen=64 -bios none`). Twenty-one programs built with `gcc-riscv64-unknown-elf` each run one vector load or store at VLEN 1024 and 256 and dump what QEMU did. `make cases` rebuilds and reruns them and rewrites the expectation files in `dv/tests/cases/expected`; it runs outside CI, and `make test` reads the committed files through the test `cases`, so CI needs neither tool. The 20 programs without segments match the unit in both shipped builds. The cases, their fault conditions and the choices of QEMU that are not compared are listed in `doc/verification.rst`.
 
 ## Repository
 
