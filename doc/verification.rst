@@ -209,9 +209,12 @@ scoreboard checks the same run against the model as in every test.
 
    * - case
      - instruction and condition
-   * - ``ff8_trim``, ``ff64_trim_m8_ta``, ``ff32_sew8_trim``
-     - ``vle8ff.v``, ``vle64ff.v`` at LMUL 8 with vta = 1, and ``vle32ff.v``
-       at SEW 8 (EMUL 2), running past the end of RAM after k > 0 elements
+   * - ``ff8_trim``, ``ff64_trim_m8_ta``
+     - ``vle8ff.v`` and ``vle64ff.v`` at LMUL 8 with vta = 1, running past
+       the end of RAM after k > 0 elements
+   * - ``ff32_sew8_last_trims``
+     - ``vle32ff.v`` at SEW 8 and LMUL 1/2 (EMUL 2) with vl = 7, whose last
+       element is the first past the end
    * - ``ff16_trim_masked``
      - masked ``vle16ff.v`` with vma = 1 whose element 21, the first past the
        end, is masked off, trimmed to vl = 22
@@ -219,7 +222,8 @@ scoreboard checks the same run against the model as in every test.
      - ``vle32ff.v`` whose element 0 is past the end, a trap
    * - ``ff32_vstart_at_fault``, ``ff8_vstart_trim``
      - ``vle32ff.v`` with vstart = 6 on the first element past the end
-       (trimmed to vl = 6), and ``vle8ff.v`` with vstart = 3
+       (trimmed to vl = 6), and ``vle8ff.v`` with vstart = 3 trimmed at
+       element 64, a line and server row boundary
    * - ``ff16_first_masked_off``
      - masked ``vle16ff.v`` whose element 0 lies before the end but is masked
        off, and whose element 1 is past it, trimmed to vl = 1

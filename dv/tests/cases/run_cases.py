@@ -28,9 +28,9 @@ CASES = [
     ("ff32_first_traps", "vle32ff.v", 32, 32, "m1", 0, 0, 0, -1, 0, RAM_END, 0),
     ("ff64_trim_m8_ta", "vle64ff.v", 64, 64, "m8", 1, 0, 0, -1, 0, RAM_END - 40, 0),
     ("ff32_vstart_at_fault", "vle32ff.v", 32, 32, "m2", 0, 0, 0, -1, 6, RAM_END - 24, 0),
-    ("ff8_vstart_trim", "vle8ff.v", 8, 8, "m2", 0, 0, 0, -1, 3, RAM_END - 20, 0),
+    ("ff8_vstart_trim", "vle8ff.v", 8, 8, "m4", 0, 0, 0, -1, 3, RAM_END - 64, 0),
     ("ff16_first_masked_off", "vle16ff.v", 16, 16, "m1", 0, 1, 0xaaaaaaaaaaaaaaaa, -1, 0, RAM_END - 2, 0),
-    ("ff32_sew8_trim", "vle32ff.v", 32, 8, "mf2", 0, 0, 0, -1, 0, RAM_END - 12, 0),
+    ("ff32_sew8_last_trims", "vle32ff.v", 32, 8, "mf2", 0, 0, 0, 7, 0, RAM_END - 24, 0),
     ("seg2ff32_trim", "vlseg2e32ff.v", 32, 32, "m1", 0, 0, 0, -1, 0, RAM_END - 56, 0),
     # plain loads and stores past the end of ram, and resumed with vstart > 0
     ("le32_trap_masked", "vle32.v", 32, 32, "m4", 1, 1, 0x0f0f0f0f0f0f0f0f, -1, 0, RAM_END - 36, 0),
