@@ -104,7 +104,7 @@ Bandwidth is counted as R beats per cycle between the first and the last beat of
 
 ## Reference programs
 
-The requirements ask for fault-only-first trimming and vstart resume to match Spike on bare-metal RV64GCV programs. Spike is not served as a package here, so the nearest one is used instead: QEMU's riscv64 system emulator (`qemu-system-riscv64` 10.0 from the Debian package `qemu-system-misc`, run as `-M virt -cpu rv64,v=true,vlen=N,elen=64 -bios none`). Twenty-one programs built with `gcc-riscv64-unknown-elf` each run one vector load or store at VLEN 1024 and 256 and dump what QEMU did. `make cases` rebuilds and reruns them and rewrites the expectation files in `dv/tests/cases/expected`; it runs outside CI, and `make test` reads the committed files through the test `cases`, so CI needs neither tool. The 20 programs without segments match the unit in both shipped builds. The cases, their fault conditions and the choices of QEMU that are not compared are listed in `doc/verification.rst`.
+The requirements ask for fault-only-first trimming and vstart resume to match Spike on bare-metal RV64GCV programs. Spike is not served as a package here, so QEMU's riscv64 system emulator, the nearest package, is used instead (`qemu-system-riscv64` 10.0 from the Debian package `qemu-system-misc`, run as `-M virt -cpu rv64,v=true,vlen=N,elen=64 -bios none`). Twenty-one programs built with `gcc-riscv64-unknown-elf` each run one vector load or store at VLEN 1024 and 256 and dump what QEMU did. `make cases` rebuilds and reruns them outside CI and rewrites the expectation files in `dv/tests/cases/expected`. `make test` reads the committed files through the test `cases`, so CI needs neither tool. The 20 programs without segments match the unit in both shipped builds. The cases, their fault conditions and the choices of QEMU that are not compared are listed in `doc/verification.rst`.
 
 ## Repository
 
