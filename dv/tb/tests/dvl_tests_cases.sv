@@ -235,6 +235,10 @@ class dvl_test_cases extends dvl_test_base;
     end
     got = env.cpl_log[index];
     op = env.cpl_ops[index];
+    if (op.rs1 != f.rs1 || op.store != f.store || op.vstart != f.vstart) begin
+      env.fail($sformatf("cases: completion %0d belongs to %s, not to %s", index, op.sprint(), f.name));
+      return;
+    end
     want = f.expected();
     if (got.status != want.status || got.cause != want.cause || got.vstart != want.vstart ||
         got.tval != want.tval || got.vl != want.vl)
