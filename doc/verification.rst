@@ -170,8 +170,8 @@ window.
    * - access fault (cause 5 or 7)
      - M mode, no translation, every address from 0x8800_0000 (the end of
        RAM) answers with a bus decode error
-     - Bare mode at privilege M, the memory answers DECERR on every beat from
-       0x8800_0000
+     - Bare mode at privilege M, the memory answers DECERR on every beat of
+       the 4 KB from 0x8800_0000
    * - page fault (cause 13 or 15)
      - S mode, Sv39, virtual pages 0x4000_0000 and 0x4000_1000 mapped to the
        swapped physical pages 0x87f0_1000 and 0x87f0_0000 (R, W, A and D
