@@ -15,6 +15,9 @@ JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
 
+# compile jobs of one testbench build; the runners build several at once
+TB_BUILD_JOBS ?= 2
+
 # mutant builds compile the model without optimisation, because each one runs a single short test
 MUTANT_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -28,7 +31,7 @@ YOSYS ?= yosys
 STA ?= sta
 
 VERILATOR_LINT := $(VERILATOR) --lint-only --quiet-stats -Wall --top-module dvl_top -I$(RTL)
-VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -j 0 \
+VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(TB_BUILD_JOBS) \
 	--x-assign unique --x-initial unique --top-module dvl_tb_top -I$(RTL)
 
 # asap7 slow corner, rvt
@@ -76,11 +79,14 @@ $(ELAB_TARGETS): elab-%:
 tb:
 	@test -n "$(CFG)" || { echo "tb: set CFG"; exit 1; }
 	@test -f dv/tb.f || { echo "tb: dv/tb.f is missing"; exit 1; }
+	@mkdir -p $(or $(TB_DIR),$(BUILD)/tb_$(CFG))
 	$(VERILATOR_TB) -F $(RTL)/dvl_$(CFG).f -F dv/tb.f $(RTL)/dvl_lint.vlt --Mdir $(or $(TB_DIR),$(BUILD)/tb_$(CFG)) $(TB_FLAGS)
 
+# the performance runs are part of the test target, because a missed target fails it
 test:
-	$(PYTHON) scripts/regress.py --list dv/tests/regress.txt --known dv/tests/known_issues.txt \
-		--rtl $(RTL) --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --tally $(BUILD)/logs/tally.txt
+	$(PYTHON) scripts/regress.py --list dv/tests/regress.txt dv/tests/perf.txt --known dv/tests/known_issues.txt \
+		--rtl $(RTL) --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --tally $(BUILD)/logs/tally.txt \
+		--perf $(BUILD)/perf/results.txt
 
 perf:
 	$(PYTHON) scripts/regress.py --list dv/tests/perf.txt --known dv/tests/known_issues.txt \
@@ -88,6 +94,10 @@ perf:
 
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
+
+# qemu expectation files of the bare-metal programs, outside CI (needs gcc-riscv64-unknown-elf and qemu-system-misc)
+cases:
+	$(PYTHON) dv/tests/cases/run_cases.py
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
