@@ -224,3 +224,79 @@ because trackers free when their last beat arrives. The Murphi models in
 A tracker becomes no-merge when a flush, a fault cancellation or a store
 completion is seen while it is in flight. A tracker allocated in the cycle
 of such an event is also made no-merge.
+
+Load write-back
+---------------
+
+``dvl_ldal`` holds the write-back descriptors of up to ``WBQ_DEPTH`` started
+loads and consumes the ``wb_*`` items of the head slot in order, one item per
+cycle when the lanes are ready. Positions inside the destination group are
+group byte offsets, so element i of a non-segment op lies at i x EB. For the
+op at the head ldal keeps the frontier, the first group byte not yet covered,
+which starts at vstart x EB.
+
+Stage 1 decodes an item into a region of the group and a 64-byte source. The
+region runs from the item's first data byte to its last, and starts at the
+frontier instead when masked-off elements are filled (vma = 1 on a masked
+op). The item that ends the op extends its region to evl x EB, or to the end
+of the group when the tail is filled. The data is rotated so that source
+byte q holds group byte g with g mod 64 = q. Stage 2 writes the region in
+windows of NLANES consecutive lane words, one window per cycle, with data
+bytes from the source and all ones in the fill bytes. A partial lane word at
+the end of a region is carried into the next item of the op and merged with
+it, so a misaligned unit-stride line costs no extra cycle. The carried word
+is written on its own when the next item does not start in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot format
+     - modes
+     - data bytes of an item
+   * - byte map
+     - unit-stride, fault-only-first, whole-register, mask
+     - the active bytes of the beat, at group byte elem x EB - ``ofs`` plus
+       their line offset
+   * - element map
+     - strided, indexed
+     - EEW bytes from the offset of every valid entry that lies in the beat,
+       entry i at group byte (elem + i) x EB
+
+For an element map, ``dvl_ldal_gather`` takes each entry of the beat from
+its 64-bit word of the beat, packs entry i at source byte i x EB and rotates
+the packed bytes by elem x EB. A run of eight entries spans at most 64 group
+bytes, so the entries never overlap in the source. A byte-map beat is
+repeated to 64 bytes before the same rotator. Entries with the valid bit
+clear and elements between the slots of an op are masked-off elements. They
+lie between data bytes or below the first one, and are filled like the gaps
+of the byte-map path. In the server build a whole run fits one window, so a
+gather slot of one element and a dense strided run each take one cycle.
+
+The fault point of an op is taken from the first item that faults:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - fault point k
+     - tval offset
+   * - FAULT fill, byte map
+     - ``elem``
+     - ``ofs``
+   * - FAULT fill, element map
+     - ``elem`` plus the first valid entry (``elem`` for MISALIGN)
+     - offset of that entry (``ofs`` for MISALIGN)
+   * - error beat, byte map
+     - first active element with a byte in the beat
+     - its first byte
+   * - error beat, element map
+     - ``elem`` plus the first entry of the beat whose offset is at or above
+       ``wb_err_ofs``
+     - offset of that entry
+
+An element-map error item still writes the entries of its beat that come
+before the fault entry. For a line read ``wb_err_ofs`` is the beat start, so
+there are none, and for a single-element read they are elements that were
+read before the failing one. Once an op has faulted, its later items are
+drained without writes, the masked-off elements below k are filled when vma
+= 1, and the tail is left alone.

@@ -8,6 +8,7 @@ dvl_tlb.v
 dvl_trk.v
 dvl_ldal.v
 dvl_ldal_word.v
+dvl_ldal_gather.v
 dvl_skid.v
 dvl_stb.v
 dvl_axi.v

@@ -149,7 +149,7 @@ module dvl_ldal #(
   // can start below the group
   localparam BB = BEAT_BYTES;
   localparam BB_LOG = $clog2(BB);
-  localparam BBW = BB / 8;
+  localparam COPIES = 64 / BB;
   localparam NL_LOG = $clog2(NLANES);
   localparam POS_W = $clog2(VLEN) + 1;
   localparam SP_W = POS_W + 1;
@@ -157,12 +157,10 @@ module dvl_ldal #(
   localparam WPR_LOG = $clog2(VLEN / 64);
   localparam LANE_TOP = NLANES - 1;
   localparam ROW_TOP = ROWS - 1;
-  localparam BBW_TOP = BBW - 1;
   localparam WBQ_TOP = WBQ_DEPTH - 1;
   localparam WBQ_STEP = 1;
   localparam [WD_W-1:0] LANE_MASK = LANE_TOP[WD_W-1:0];
   localparam [WD_W-1:0] ROW_MASK = ROW_TOP[WD_W-1:0];
-  localparam [WD_W-1:0] BBW_MASK = BBW_TOP[WD_W-1:0];
   localparam [WD_W:0] WIN_WORDS = NLANES[WD_W:0];
   localparam [SP_W-1:0] BB_POS = BB[SP_W-1:0];
   localparam [SP_W-1:0] VLENB_POS = VLENB[SP_W-1:0];
@@ -243,28 +241,20 @@ module dvl_ldal #(
     end
   endfunction
 
-  // word n of the rotated beat and its map byte
-  function automatic [63:0] beat_word;
-    input [AXI_DATA_W-1:0] all;
+  // word n of the rotated source and its map byte
+  function automatic [63:0] source_word;
+    input [511:0] all;
     input [2:0] index;
-    integer n;
     begin
-      beat_word = all[63:0];
-      for (n = 1; n < BBW; n = n + 1) begin
-        if (index == n[2:0]) beat_word = all[64*n+:64];
-      end
+      source_word = all[64*index+:64];
     end
   endfunction
 
-  function automatic [7:0] beat_byte;
-    input [BB-1:0] all;
+  function automatic [7:0] source_byte;
+    input [63:0] all;
     input [2:0] index;
-    integer n;
     begin
-      beat_byte = all[7:0];
-      for (n = 1; n < BBW; n = n + 1) begin
-        if (index == n[2:0]) beat_byte = all[8*n+:8];
-      end
+      source_byte = all[8*index+:8];
     end
   endfunction
 
@@ -281,9 +271,10 @@ module dvl_ldal #(
   wire cur_contiguous = cur_mode == `DVL_MODE_UNIT || cur_mode ==
   `DVL_MODE_FF
   || cur_mode == `DVL_MODE_WHOLE || cur_mode == `DVL_MODE_MASK;
-  // strided, indexed and segment ops have no write-back path yet, so their items are drained and
-  // they complete without a lane write
-  wire cur_built = cur_contiguous && wbq_nf_reg[wbq_cur_reg*3+:3] == 3'd0;
+  wire cur_elements = cur_mode == `DVL_MODE_STRIDE || cur_mode == `DVL_MODE_IDXU || cur_mode == `DVL_MODE_IDXO;
+  // segment ops have no write-back path yet, so their items are drained and they complete without
+  // a lane write
+  wire cur_built = (cur_contiguous || cur_elements) && wbq_nf_reg[wbq_cur_reg*3+:3] == 3'd0;
   wire cur_empty = cur_vstart >= cur_evl;
   wire fill_ma = wbq_vma_reg[wbq_cur_reg] && !wbq_vm_reg[wbq_cur_reg];
   wire fill_ta = cur_mode == `DVL_MODE_MASK || (cur_mode != `DVL_MODE_WHOLE && wbq_vta_reg[wbq_cur_reg]);
@@ -315,31 +306,95 @@ module dvl_ldal #(
       + ({{SP_W - 6{1'b0}}, beat_base} + BB_POS);
   wire [SP_W-1:0] cover_end = ({1'b0, wb_pl_elem} + {{SP_W - COUNT_W{1'b0}}, wb_pl_count}) << cur_eew;
 
-  // rotation: byte q of the rotated beat is the group byte g with g mod BB = q
-  wire [BB_LOG-1:0] rotate = beat_start[BB_LOG-1:0];
-  wire [2*AXI_DATA_W-1:0] data_twice = {wb_data, wb_data} << {rotate, 3'b000};
-  wire [2*BB-1:0] map_twice = {beat_map, beat_map} << rotate;
+  // element map entries of this beat, packed from group byte elem x EB upward
+  wire [511:0] packed_data;
+  wire [63:0] packed_map;
+  wire entry_any;
+  wire [2:0] first_index;
+  wire [2:0] last_index;
+  wire entry_error;
+  wire [2:0] fault_index;
+  wire [5:0] entry_fault_ofs;
+
+  dvl_ldal_gather #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_gather (
+      .beat_data(wb_data),
+      .beat(beat),
+      .map(wb_pl_map),
+      .eew(cur_eew),
+      .err_ofs(wb_err_ofs),
+      .fault_slot(item_fault),
+      .packed_data(packed_data),
+      .packed_map(packed_map),
+      .entry_any(entry_any),
+      .first_index(first_index),
+      .last_index(last_index),
+      .error_any(entry_error),
+      .fault_index(fault_index),
+      .fault_ofs(entry_fault_ofs)
+  );
+
+  wire [SP_W-1:0] first_pos = elem_bytes + ({{SP_W - 3{1'b0}}, first_index} << cur_eew);
+  wire [SP_W-1:0] last_end = elem_bytes + ({{SP_W - 4{1'b0}}, {1'b0, last_index} + 4'd1} << cur_eew);
+  wire [SP_W-1:0] entry_fault_pos = elem_bytes + ({{SP_W - 3{1'b0}}, fault_index} << cur_eew);
+
+  // rotation: byte q of the rotated source is the group byte g with g mod 64 = q. A contiguous beat
+  // is repeated to 64 bytes first, so one rotator serves both slot formats.
+  wire [5:0] rotate = cur_elements ? elem_bytes[5:0] : beat_start[5:0];
+  wire [511:0] source_data = cur_elements ? packed_data : {COPIES{wb_data}};
+  wire [63:0] source_map = cur_elements ? packed_map : {COPIES{beat_map}};
+  wire [1023:0] data_twice = {source_data, source_data} << {rotate, 3'b000};
+  wire [127:0] map_twice = {source_map, source_map} << rotate;
 
   // fault point
   wire op_live = !cur_squash && !drain_reg && cur_built;
-  wire error_hit = item_live && wb_err && |beat_map;
+  wire error_hit = item_live && wb_err && (cur_elements ? entry_error : |beat_map);
   wire fault_now = op_live && (item_fault || error_hit);
   wire end_now = op_live && op_end && !fault_now;
   wire data_now = op_live && item_live && !fault_now;
 
+  // an element error item still writes its entries below the failing offset
+  wire part_now = fault_now && cur_elements && !item_fault;
+
   wire [BB_LOG-1:0] first_active = lowest_set(beat_map);
   wire [SP_W-1:0] error_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, first_active};
   wire [SP_W-1:0] error_elem = error_bytes >> cur_eew;
-  wire [SP_W-1:0] fault_bytes = item_fault ? elem_bytes : error_bytes;
-  wire [VL_W-1:0] fault_elem = item_fault ? wb_pl_elem : error_elem[VL_W-1:0];
-  wire [5:0] fault_ofs = item_fault ? wb_pl_ofs : beat_base | {{6 - BB_LOG{1'b0}}, first_active};
+  wire [SP_W-1:0] line_fault_bytes = item_fault ? elem_bytes : error_bytes;
+  wire [VL_W-1:0] line_fault_elem = item_fault ? wb_pl_elem : error_elem[VL_W-1:0];
+  wire [5:0] line_fault_ofs = item_fault ? wb_pl_ofs : beat_base | {{6 - BB_LOG{1'b0}}, first_active};
+  wire [VL_W-1:0] entry_fault_elem = wb_pl_elem + {{VL_W - 3{1'b0}}, fault_index};
+  wire entry_misalign = wb_pl_kind == `DVL_REQ_MISALIGN;
+  wire [SP_W-1:0] fault_bytes = cur_elements ? entry_fault_pos : line_fault_bytes;
+  wire [VL_W-1:0] fault_elem = cur_elements ? entry_fault_elem : line_fault_elem;
+  wire [5:0] fault_ofs = !cur_elements ? line_fault_ofs : entry_misalign ? wb_pl_ofs : entry_fault_ofs;
   wire [`DVL_CAUSE_W-1:0] fault_cause = item_fault ? wb_cause : `DVL_CAUSE_LD_ACCESS;
 
   // item region: data from the beat, fills from the frontier
   wire start_after = $signed(beat_start) > $signed({1'b0, front});
   wire end_first = $signed(beat_end) < $signed(cover_end);
-  wire [POS_W-1:0] data_lo = start_after ? beat_start[POS_W-1:0] : front;
-  wire [POS_W-1:0] data_hi = end_first ? beat_end[POS_W-1:0] : cover_end[POS_W-1:0];
+  wire [POS_W-1:0] line_lo = start_after ? beat_start[POS_W-1:0] : front;
+  wire [POS_W-1:0] line_hi = end_first ? beat_end[POS_W-1:0] : cover_end[POS_W-1:0];
+  wire [POS_W-1:0] entry_hi = error_hit ? entry_fault_pos[POS_W-1:0] : last_end[POS_W-1:0];
+  wire [POS_W-1:0] data_lo = cur_elements ? first_pos[POS_W-1:0] : line_lo;
+  wire [POS_W-1:0] data_hi = cur_elements ? entry_hi : line_hi;
   wire [POS_W-1:0] fill_end = fill_ta ? group_end[POS_W-1:0] : evl_bytes[POS_W-1:0];
   wire extend = op_end && !cur_empty && (fill_ma || fill_ta);
 
@@ -349,8 +404,8 @@ module dvl_ldal #(
 
   always @* begin
     if (fault_now) begin
-      item_lo = front;
-      item_hi = fill_ma ? fault_bytes[POS_W-1:0] : front;
+      item_lo = (fill_ma || !part_now) ? front : data_lo;
+      item_hi = (fill_ma || part_now) ? fault_bytes[POS_W-1:0] : front;
       item_final = 1'b1;
     end else if (data_now) begin
       item_lo = fill_ma ? front : data_lo;
@@ -380,8 +435,8 @@ module dvl_ldal #(
   reg [POS_W-1:0] i_dhi_reg;
   reg [POS_W-1:0] i_split_reg;
   reg [WD_W-1:0] i_wcur_reg;
-  reg [AXI_DATA_W-1:0] i_rot_data_reg;
-  reg [BB-1:0] i_rot_map_reg;
+  reg [511:0] i_rot_data_reg;
+  reg [63:0] i_rot_map_reg;
 
   // partial lane word carried to the next item of the op
   reg carry_valid_reg;
@@ -433,9 +488,8 @@ module dvl_ldal #(
     for (l = 0; l < NLANES; l = l + 1) begin : g_lane
       localparam [WD_W-1:0] LANE = l;
       wire [WD_W-1:0] word = (LANE < start_lane) ? next_row_word | LANE : row_word | LANE;
-      wire [WD_W-1:0] src_index = word & BBW_MASK;
-      wire [63:0] src_data = beat_word(i_rot_data_reg, src_index[2:0]);
-      wire [7:0] src_map = beat_byte(i_rot_map_reg, src_index[2:0]);
+      wire [63:0] src_data = source_word(i_rot_data_reg, word[2:0]);
+      wire [7:0] src_map = source_byte(i_rot_map_reg, word[2:0]);
       wire [7:0] word_be;
       wire [63:0] word_data;
 
@@ -493,7 +547,7 @@ module dvl_ldal #(
       wire [WD_W-1:0] row_full = (out_word >> NL_LOG) & ROW_MASK;
       wire [PREG_W-1:0] out_vd = carry_alone ? carry_vd_reg : i_vd_reg;
 
-      wire unused_lane = &{1'b0, src_index[WD_W-1:3], reg_offset[WD_W-1:3], row_full[WD_W-1:ROW_W]};
+      wire unused_lane = &{1'b0, reg_offset[WD_W-1:3], row_full[WD_W-1:ROW_W]};
 
       assign lane_write[l] = carry_alone ? carry_lane : (word < i_wlim && be_merged != 8'h00);
       assign lane_carry[l] = merge;
@@ -506,9 +560,8 @@ module dvl_ldal #(
 
   // the word at the region end becomes the next carry
   wire [WD_W-1:0] end_word = i_hi_reg[POS_W-1:3];
-  wire [WD_W-1:0] end_index = end_word & BBW_MASK;
-  wire [63:0] end_src_data = beat_word(i_rot_data_reg, end_index[2:0]);
-  wire [7:0] end_src_map = beat_byte(i_rot_map_reg, end_index[2:0]);
+  wire [63:0] end_src_data = source_word(i_rot_data_reg, end_word[2:0]);
+  wire [7:0] end_src_map = source_byte(i_rot_map_reg, end_word[2:0]);
   wire [7:0] end_be;
   wire [63:0] end_data;
 
@@ -683,7 +736,7 @@ module dvl_ldal #(
     if (wb_ready) begin
       i_idx_reg <= wbq_cur_reg;
       i_vd_reg <= wbq_vd_reg[wbq_cur_reg*PREG_W+:PREG_W];
-      i_data_reg <= data_now;
+      i_data_reg <= data_now || part_now;
       i_final_reg <= item_final;
       i_first_reg <= 1'b1;
       i_ma_reg <= fill_ma;
@@ -694,8 +747,8 @@ module dvl_ldal #(
       i_dhi_reg <= data_hi;
       i_split_reg <= evl_bytes[POS_W-1:0];
       i_wcur_reg <= item_lo[POS_W-1:3];
-      i_rot_data_reg <= data_twice[2*AXI_DATA_W-1:AXI_DATA_W];
-      i_rot_map_reg <= map_twice[2*BB-1:BB];
+      i_rot_data_reg <= data_twice[1023:512];
+      i_rot_map_reg <= map_twice[127:64];
     end else if (s2_window) begin
       i_first_reg <= 1'b0;
       i_wcur_reg  <= window_end[WD_W-1:0];
@@ -756,8 +809,8 @@ module dvl_ldal #(
 
   assign idle = !(|wbq_valid_reg) && !i_valid_reg && !lwr_busy && !carry_valid_reg && !cancel_valid_reg;
 
-  wire unused_ok = &{1'b0, wb_pl_kind, wb_err_ofs, end_index[WD_W-1:3], beat_wide[11:6], data_twice[AXI_DATA_W-1:0],
-      map_twice[BB-1:0], fault_bytes[SP_W-1], error_elem[SP_W-1:VL_W], beat_end[SP_W-1],
-      cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1], vstart_bytes[SP_W-1], beat_start[SP_W-1]};
+  wire unused_ok = &{1'b0, beat_wide[11:6], data_twice[511:0], map_twice[63:0], fault_bytes[SP_W-1],
+      error_elem[SP_W-1:VL_W], beat_end[SP_W-1], cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1],
+      vstart_bytes[SP_W-1], beat_start[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any};
 
 endmodule

@@ -29,6 +29,7 @@ def read_list(path, need_reason=False):
 UNITS = {
     "unit_tlb": ("dv/unit/tlb/tb_tlb.f", "tb_tlb"),
     "unit_trk": ("dv/unit/trk/dvl_trk_tb.f", "dvl_trk_tb"),
+    "unit_ldal": ("dv/unit/ldal/dvl_ldal_tb.f", "dvl_ldal_tb"),
 }
 
 

@@ -29,6 +29,9 @@ module dvl_ldal_checker #(
     ld_op_age,
     ld_op_mode,
     ld_op_nf,
+    ld_op_eew,
+    ld_op_emul,
+    ld_op_vd,
     wb_valid,
     wb_ready,
     wb_fill,
@@ -88,6 +91,9 @@ module dvl_ldal_checker #(
   input [AGE_W-1:0] ld_op_age;
   input [`DVL_MODE_W-1:0] ld_op_mode;
   input [2:0] ld_op_nf;
+  input [1:0] ld_op_eew;
+  input [1:0] ld_op_emul;
+  input [PREG_W-1:0] ld_op_vd;
   input wb_valid;
   input wb_ready;
   input [`DVL_FILL_W-1:0] wb_fill;
@@ -136,16 +142,14 @@ module dvl_ldal_checker #(
 
   // handshake stability, a flush may withdraw a squashed payload
   wb_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      wb_valid && !wb_ready && !s_flush_valid |=> wb_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst) wb_valid && !wb_ready && !s_flush_valid |=> wb_valid && $stable(
       {wb_fill, wb_err, wb_cause,
       wb_beat, wb_beat_last, wb_data, wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map,
       wb_pl_count, wb_pl_vline}
   ));
 
   lwr_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      |m_lwr_valid && !m_lwr_ready |=> (m_lwr_valid == $past(
+  assert property (@(posedge clk) disable iff (rst) |m_lwr_valid && !m_lwr_ready |=> (m_lwr_valid == $past(
       m_lwr_valid
   ) && $stable(
       {m_lwr_preg, m_lwr_row, m_lwr_data, m_lwr_be}
@@ -154,8 +158,7 @@ module dvl_ldal_checker #(
   ) && m_lwr_valid == {NLANES{1'b0}}));
 
   cpl_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      ld_cpl_valid && !ld_cpl_ready && !(s_flush_valid && age_younger(
+  assert property (@(posedge clk) disable iff (rst) ld_cpl_valid && !ld_cpl_ready && !(s_flush_valid && age_younger(
       ld_cpl_age, s_flush_age
   )) |=> ld_cpl_valid && $stable(
       {ld_cpl_age, ld_cpl_status, ld_cpl_cause, ld_cpl_vstart, ld_cpl_tval, ld_cpl_vl}
@@ -191,9 +194,15 @@ module dvl_ldal_checker #(
   reg [WBQ_DEPTH-1:0] live_chk;
   reg [WBQ_DEPTH-1:0] squashed_chk;
   reg [WBQ_DEPTH-1:0] built_chk;
+  reg [WBQ_DEPTH-1:0] emap_chk;
+  reg [1:0] eew_chk[0:WBQ_DEPTH-1];
+  reg [1:0] emul_chk[0:WBQ_DEPTH-1];
+  reg [PREG_W-1:0] vd_chk[0:WBQ_DEPTH-1];
   int order_age[$];
   bit order_squashed[$];
   int skip;
+  int prior_beat;
+  int entry_beat;
   integer i;
 
   always @(posedge clk) begin
@@ -212,7 +221,7 @@ module dvl_ldal_checker #(
         cpl_in_order :
         assert (skip < order_age.size() && order_age[skip] == int'(ld_cpl_age))
         else
-          $display(
+          $error(
               "completion age %0d, expected %0d of %0d outstanding",
               ld_cpl_age,
               skip < order_age.size() ? order_age[skip] : -1,
@@ -241,9 +250,24 @@ module dvl_ldal_checker #(
             age_chk[wbq_cur_reg], s_flush_age
         )));
 
-      // strided, indexed and segment write-back is not built, such ops complete with no write
-      if (wb_valid && live_chk[wbq_cur_reg] && !squashed_chk[wbq_cur_reg])
-        mode_built : assert (built_chk[wbq_cur_reg]);
+      // segment write-back is not built, such ops complete with no write
+      if (wb_valid && live_chk[wbq_cur_reg] && !squashed_chk[wbq_cur_reg]) mode_built : assert (built_chk[wbq_cur_reg]);
+
+      // an element map lists its valid entries in non-decreasing beat order, and a live item names a
+      // beat that holds one of them
+      if (wb_valid && live_chk[wbq_cur_reg] && emap_chk[wbq_cur_reg] && wb_fill == `DVL_FILL_LIVE) begin
+        skip = 0;
+        prior_beat = 0;
+        for (i = 0; i < RUN_MAX; i = i + 1) begin
+          if (wb_pl_map[7*i+6]) begin
+            entry_beat = BEATS > 1 ? int'(wb_pl_map[7*i+:6]) / BEAT_BYTES : 0;
+            emap_beat_order : assert (entry_beat >= prior_beat);
+            prior_beat = entry_beat;
+            if (entry_beat == (BEATS > 1 ? int'(wb_beat) : 0)) skip = 1;
+          end
+        end
+        emap_item_used : assert (skip == 1);
+      end
 
       // a cancellation names an op still held
       if (cancel_valid) begin
@@ -255,21 +279,62 @@ module dvl_ldal_checker #(
       end
 
       for (i = 0; i < WBQ_DEPTH; i = i + 1) begin
-        if (s_flush_valid && live_chk[i] && age_younger(age_chk[i], s_flush_age))
-          squashed_chk[i] <= 1'b1;
+        if (s_flush_valid && live_chk[i] && age_younger(age_chk[i], s_flush_age)) squashed_chk[i] <= 1'b1;
       end
       if (wbq_pop) live_chk[wbq_rd_reg] <= 1'b0;
       if (ld_start) begin
         live_chk[wbq_wr_reg] <= 1'b1;
         squashed_chk[wbq_wr_reg] <= 1'b0;
         age_chk[wbq_wr_reg] <= ld_op_age;
-        built_chk[wbq_wr_reg] <= ld_op_nf == 3'd0 && (ld_op_mode ==
-        `DVL_MODE_UNIT
-        || ld_op_mode == `DVL_MODE_FF || ld_op_mode ==
-        `DVL_MODE_WHOLE
-        || ld_op_mode == `DVL_MODE_MASK);
+        built_chk[wbq_wr_reg] <= ld_op_nf == 3'd0;
+        emap_chk[wbq_wr_reg] <= ld_op_mode == `DVL_MODE_STRIDE || ld_op_mode ==
+        `DVL_MODE_IDXU
+        || ld_op_mode == `DVL_MODE_IDXO;
+        eew_chk[wbq_wr_reg] <= ld_op_eew;
+        emul_chk[wbq_wr_reg] <= ld_op_emul;
+        vd_chk[wbq_wr_reg] <= ld_op_vd;
         order_age.push_back(int'(ld_op_age));
         order_squashed.push_back(s_flush_valid && age_younger(ld_op_age, s_flush_age));
+      end
+    end
+  end
+
+  // highest group byte written per op, checked against the fault point at completion
+  int top_chk[0:WBQ_DEPTH-1];
+  int group_pos;
+  int regs_chk;
+  int limit_chk;
+  reg [PREG_W-1:0] reg_offset_chk;
+  int top_lane;
+  int top_byte;
+  int top_reg;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (ld_start) top_chk[wbq_wr_reg] = -1;
+      if (|m_lwr_valid && m_lwr_ready && built_chk[lwr_idx_reg]) begin
+        regs_chk = 1 << emul_chk[lwr_idx_reg];
+        for (top_lane = 0; top_lane < NLANES; top_lane = top_lane + 1) begin
+          for (top_byte = 0; top_byte < 8; top_byte = top_byte + 1) begin
+            if (m_lwr_valid[top_lane] && m_lwr_be[8*top_lane+top_byte]) begin
+              reg_offset_chk = m_lwr_preg[PREG_W*top_lane+:PREG_W] - vd_chk[lwr_idx_reg];
+              top_reg = int'(reg_offset_chk);
+              lwr_in_group : assert (top_reg < regs_chk);
+              group_pos = top_reg * VLENB + ((ROWS > 1 ? int'(m_lwr_row[ROW_W*top_lane+:ROW_W]) : 0) << RB_LOG) + 8 * top_lane + top_byte;
+              if (group_pos > top_chk[lwr_idx_reg]) top_chk[lwr_idx_reg] = group_pos;
+            end
+          end
+        end
+      end
+      if (ld_cpl_valid && ld_cpl_ready && built_chk[wbq_rd_reg]
+          && (ld_cpl_status == `DVL_CPL_TRAP || ld_cpl_status == `DVL_CPL_TRIM)) begin
+        limit_chk = (ld_cpl_status == `DVL_CPL_TRAP ? int'(ld_cpl_vstart) : int'(ld_cpl_vl)) << eew_chk[wbq_rd_reg];
+        below_fault_point :
+        assert (top_chk[wbq_rd_reg] < limit_chk)
+        else
+          $error(
+              "op age %0d wrote group byte %0d, fault point at byte %0d", ld_cpl_age, top_chk[wbq_rd_reg], limit_chk
+          );
       end
     end
   end
@@ -308,8 +373,8 @@ module dvl_ldal_checker #(
           lwr_has_bytes : assert (m_lwr_be[8*lane+:8] != 8'd0);
           for (b = 0; b < 8; b = b + 1) begin
             if (m_lwr_be[8*lane+b]) begin
-              byte_index = $bits(byte_index)
-                  '(((ROWS > 1 ? int'(m_lwr_row[ROW_W*lane+:ROW_W]) : 0) << RB_LOG) + 8 * lane + b);
+              byte_index =
+                  $bits(byte_index)'(((ROWS > 1 ? int'(m_lwr_row[ROW_W*lane+:ROW_W]) : 0) << RB_LOG) + 8 * lane + b);
               p = int'(m_lwr_preg[PREG_W*lane+:PREG_W]);
               written_once : assert (!written_chk[p][byte_index]);
               written_chk[p][byte_index] = 1'b1;
