@@ -1555,6 +1555,17 @@ resource. Where it says "free", the testbench accepts either order.
    * - completion and flush in one cycle
      - the completion of a squashed op may be taken and is discarded
 
+A load does not start until every older store has been translated once
+(pass 1). Two checks then decide whether it waits for an older store that has
+not completed. A unit-stride, fault-only-first, whole-register or mask load
+waits while its virtual byte range overlaps the store's range, which spans
+the lowest to the highest active byte below the store's fault point. Strided
+and indexed loads have no range and skip this check. Every line request of
+every load is also compared with a hashed set of the physical lines of each
+such store, and a hit holds that line until the store completes. Both checks
+can hold a load that shares no byte with the store, which costs time and
+does not change the outcome in the table.
+
 Reset
 -----
 

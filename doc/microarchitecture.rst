@@ -224,3 +224,99 @@ because trackers free when their last beat arrives. The Murphi models in
 A tracker becomes no-merge when a flush, a fault cancellation or a store
 completion is seen while it is in flight. A tracker allocated in the cycle
 of such an event is also made no-merge.
+
+Store pass-1 record
+-------------------
+
+``dvl_opq`` keeps, per store queue entry, what pass 1 found. Results arrive on
+``p1_*`` in element order, one per request, so the first fault seen is the
+first in element order, also for strided ops with a negative or zero stride
+and for indexed ops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - update
+   * - ``sq_lo``, ``sq_hi``
+     - minimum of ``p1_va_lo`` and maximum of ``p1_va_hi`` over the live
+       requests before the first fault. A request gives the lowest and the
+       highest active byte it covers, which for an element map are not its
+       first and last element
+   * - ``sq_sig``
+     - the signature bit of every live request before the first fault
+   * - ``sq_fault``, ``sq_cause``, ``sq_kelem``, ``sq_tval``
+     - the first FAULT result. Later results of the op are ignored
+   * - ``sq_kseg``
+     - ``sq_kelem`` / NFIELDS for a segment op, formed by a serial division
+       of one quotient bit per cycle while the entry is at the head and
+       before pass 2 is offered
+
+The load start gate compares virtual ranges only for unit-stride,
+fault-only-first, whole-register and mask loads (``lq_known``). Strided and
+indexed loads take no range and rely on the signature check in the TLB,
+which every load request passes.
+
+Store buffer
+------------
+
+``dvl_stb`` takes the pass-2 lines of the oldest store from ``sp_*`` into a
+gather slot, reads the data rows behind the line over port D, and moves the
+assembled line into a line buffer, which holds the transaction being formed
+or written. Up to ``64 / ROW_BYTES + 1`` rows are in flight for one line.
+The gather slot takes the next line as soon as the line buffer has taken the
+previous one, so the rows of the next transaction are read while the
+previous write waits for its B response.
+
+``dvl_stb_map`` turns the payload of a line into line strobes and, for every
+line byte, the byte of a source vector that supplies it. The source vector is
+a window of register-group bytes starting at ``src_base``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - payload
+     - source vector
+     - line byte j
+   * - byte map (unit-stride, whole-register, mask)
+     - group bytes from ``elem`` x EEW - ``ofs``
+     - source byte j, strobe ``map[j]``
+   * - element map (strided, indexed)
+     - group bytes from ``elem`` x EEW, entry i at i x EEW
+     - source byte i x EEW + (j mod EEW) of the valid entry whose element
+       slot holds j
+
+Every active element is aligned, so a line byte belongs to at most one entry
+and the element map needs only a compare of the slot bits of each offset.
+Until the payload carries its own format bit, the format is taken from the
+mode of the oldest store (``sth_mode``).
+
+A line buffer of a live, idempotent line holds its AW until the next line of
+the op is known. When the next line is live, on the same physical line, and
+writes none of the bytes already in the buffer, its bytes are merged into the
+buffer and the transaction stays open. Otherwise the buffer is written as it
+is. An END or FAULT line never joins. A run of an indexed store with repeated
+addresses therefore ends the transaction at the repeated element, and the
+repeat goes out in the next transaction. The transaction records its first
+active element and that element's virtual address for the AXI error report.
+
+Non-idempotent lines are written one element per transaction. A cursor walks
+the elements of the line in element order: by line offset for a byte map, and
+by entry for an element map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - content
+   * - ``gat_*``
+     - gather slot: payload, strobes, byte sources, rows requested and
+       received, row data
+   * - ``lb_*``
+     - line buffer: strobes, data, first element and address, entries and
+       cursor for non-idempotent lines
+   * - ``txn_*``
+     - the write awaiting its B: age, first element and address, last flag
+       and its lines (``st_wdone_*``)
+   * - ``cpl_*``
+     - the completion presented on ``st_cpl_*``

@@ -9,6 +9,7 @@ dvl_trk.v
 dvl_ldal.v
 dvl_ldal_word.v
 dvl_skid.v
+dvl_stb_map.v
 dvl_stb.v
 dvl_axi.v
 dvl_tlb_array.v

@@ -172,6 +172,7 @@ module dvl_stb #(
   localparam GROW_W = GB_W - RB_LOG;
   localparam GREG_W = 3;
   localparam BEAT_LOG = $clog2(BEAT_BYTES);
+  localparam IDX_W = $clog2(WIN_BYTES) + 1;
   localparam [2:0] SIZE_PORT = AXI_SIZE[2:0];
   localparam [RD_W-1:0] RD_ONE = {{RD_W - 1{1'b0}}, 1'b1};
   localparam [BEAT_W-1:0] LAST_BEAT = (BEATS > 1) ? {BEAT_W{1'b1}} : {BEAT_W{1'b0}};
@@ -185,19 +186,68 @@ module dvl_stb #(
       || sp_fill == `DVL_FILL_DEAD;
 
   reg gat_valid_reg;
-  reg gat_move;
+  wire gat_leave;
   reg [RD_W-1:0] rd_out_reg;
-  wire gat_free = (!gat_valid_reg || gat_move) && rd_out_reg == {RD_W{1'b0}};
+  wire gat_free = (!gat_valid_reg || gat_leave) && rd_out_reg == {RD_W{1'b0}};
   wire sp_take = sp_valid && sp_ready && !drop_in;
 
   assign sp_ready = drop_in || gat_free;
 
-  // first window byte and its row
-  wire [VL_W+2:0] elem_bytes = {3'b000, sp_elem} << sth_eew;
-  wire [GB_W-1:0] win_base = elem_bytes[GB_W-1:0] - {{GB_W - 6{1'b0}}, sp_ofs};
+  // line strobes, byte sources and the register window behind them
+  wire in_emap = sth_mode == `DVL_MODE_STRIDE || sth_mode ==
+  `DVL_MODE_IDXU
+  || sth_mode == `DVL_MODE_IDXO;
+  wire [63:0] in_strb;
+  wire [64*6-1:0] in_src;
+  wire [GB_W-1:0] win_base;
+  wire [63:0] src_map;
+  wire [RUN_MAX-1:0] in_ent_valid;
+  wire [RUN_MAX*6-1:0] in_ent_ofs;
+  wire [2:0] in_first_index;
+  wire [VL_W-1:0] in_first_elem;
+  wire [63:0] in_first_vaddr;
+
+  dvl_stb_map #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_map (
+      .emap(in_emap),
+      .eew(sth_eew),
+      .elem(sp_elem),
+      .ofs(sp_ofs),
+      .map(sp_map),
+      .count(sp_count),
+      .vaddr(sp_vaddr),
+      .strb(in_strb),
+      .src(in_src),
+      .src_base(win_base),
+      .src_map(src_map),
+      .ent_valid(in_ent_valid),
+      .ent_ofs(in_ent_ofs),
+      .first_index(in_first_index),
+      .first_elem(in_first_elem),
+      .first_vaddr(in_first_vaddr)
+  );
+
   wire [RB_LOG-1:0] win_shift = win_base[RB_LOG-1:0];
   wire [GROW_W-1:0] win_row = win_base[GB_W-1:RB_LOG];
-  wire [WIN_BYTES-1:0] win_map = {{ROW_BYTES{1'b0}}, sp_map} << win_shift;
+  wire [WIN_BYTES-1:0] win_map = {{ROW_BYTES{1'b0}}, src_map} << win_shift;
   reg [NWIN-1:0] win_need;
   integer i;
 
@@ -214,10 +264,14 @@ module dvl_stb #(
   reg [LINE_W-1:0] gat_line_reg;
   reg gat_ni_reg;
   reg gat_last_reg;
+  reg gat_emap_reg;
   reg [VL_W-1:0] gat_elem_reg;
-  reg [5:0] gat_ofs_reg;
-  reg [MAP_W-1:0] gat_map_reg;
   reg [63:0] gat_vaddr_reg;
+  reg [2:0] gat_ent_reg;
+  reg [63:0] gat_strb_reg;
+  reg [64*6-1:0] gat_src_reg;
+  reg [RUN_MAX-1:0] gat_ent_valid_reg;
+  reg [RUN_MAX*6-1:0] gat_ent_ofs_reg;
   reg [1:0] gat_eew_reg;
   reg [PREG_W-1:0] gat_vs3_reg;
   reg [GROW_W-1:0] gat_row_reg;
@@ -226,6 +280,12 @@ module dvl_stb #(
   reg [NWIN-1:0] gat_sent_reg;
   reg [NWIN-1:0] gat_got_reg;
   reg [WIN_BYTES*8-1:0] gat_rows_reg;
+
+  // a fault reports its first element, and the line offset of a run in element form
+  wire in_fault = sp_fill == `DVL_FILL_FAULT;
+  wire in_bare = in_emap && !(|in_ent_valid);
+  wire [VL_W-1:0] in_elem = (in_fault && in_bare) ? sp_elem : in_first_elem;
+  wire [63:0] in_vaddr = (in_fault && in_bare) ? {sp_vaddr[63:6], sp_ofs} : in_first_vaddr;
 
   // next row to request
   wire [NWIN-1:0] unsent = gat_need_reg & ~gat_sent_reg;
@@ -270,16 +330,18 @@ module dvl_stb #(
 
   wire gat_done = gat_valid_reg && gat_got_reg == gat_need_reg;
 
-  // line assembly, window bytes rotated into line position
+  // line assembly, each line byte taken from its source byte in the window
   reg [511:0] line_data;
+  reg [IDX_W-1:0] line_index;
 
   always @* begin
     for (i = 0; i < 64; i = i + 1) begin
-      line_data[i*8+:8] = gat_rows_reg[({{WIN_W+7-RB_LOG{1'b0}}, gat_shift_reg}+i[WIN_W+6:0])*8+:8];
+      line_index = {{IDX_W - RB_LOG{1'b0}}, gat_shift_reg} + {{IDX_W - 6{1'b0}}, gat_src_reg[i*6+:6]};
+      line_data[i*8+:8] = gat_rows_reg[line_index*8+:8];
     end
   end
 
-  // line buffer
+  // line buffer, one transaction being formed or written
   reg lb_valid_reg;
   reg [AGE_W-1:0] lb_age_reg;
   reg [`DVL_FILL_W-1:0] lb_fill_reg;
@@ -287,9 +349,12 @@ module dvl_stb #(
   reg [LINE_W-1:0] lb_line_reg;
   reg lb_ni_reg;
   reg lb_last_reg;
+  reg lb_emap_reg;
   reg [VL_W-1:0] lb_elem_reg;
   reg [MAP_W-1:0] lb_map_reg;
   reg [63:0] lb_vaddr_reg;
+  reg [RUN_MAX-1:0] lb_ent_valid_reg;
+  reg [RUN_MAX*6-1:0] lb_ent_ofs_reg;
   reg [1:0] lb_eew_reg;
   reg [511:0] lb_data_reg;
   reg lb_aw_done_reg;
@@ -297,12 +362,21 @@ module dvl_stb #(
 
   // element cursor for non-idempotent lines
   reg [5:0] lb_cur_reg;
+  reg [2:0] lb_ent_reg;
   reg [VL_W-1:0] lb_cur_elem_reg;
-  reg [63:0] lb_cur_vaddr_reg;
 
-  always @* begin
-    gat_move = gat_done && !lb_valid_reg;
-  end
+  wire lb_live = lb_valid_reg && lb_fill_reg == `DVL_FILL_LIVE;
+
+  // the next run of the op joins the transaction when it is on the same line and writes none of its
+  // bytes, so the transaction waits until the next run is known
+  wire gat_join = gat_valid_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg && lb_live
+      && !lb_ni_reg && !lb_aw_done_reg && gat_age_reg == lb_age_reg && gat_line_reg == lb_line_reg
+      && (gat_strb_reg & lb_map_reg) == 64'd0;
+  wire lb_next_known = lb_last_reg || lb_ni_reg || (gat_valid_reg && !gat_join);
+
+  wire gat_move = gat_done && !lb_valid_reg;
+  wire gat_merge = gat_done && gat_join;
+  assign gat_leave = gat_move || gat_merge;
 
   // element bytes at the cursor
   reg [7:0] eew_ones;
@@ -316,11 +390,16 @@ module dvl_stb #(
     endcase
   end
 
+  wire [3:0] ent_next = {1'b0, lb_ent_reg} + 4'd1;
+  wire [RUN_MAX-1:0] ent_after = {RUN_MAX{1'b1}} << ent_next;
+  wire [5:0] ent_next_ofs = lb_ent_ofs_reg[ent_next[2:0]*6+:6];
   wire [6:0] cur_end = {1'b0, lb_cur_reg} + ({6'd0, 1'b1} << lb_eew_reg);
   wire [63:0] cur_mask = {56'd0, eew_ones} << lb_cur_reg;
   wire [63:0] after_mask = {64{1'b1}} << cur_end;
-  wire cur_active = lb_map_reg[lb_cur_reg];
-  wire cur_final = (lb_map_reg & after_mask) == 64'd0;
+  wire cur_active = lb_emap_reg ? lb_ent_valid_reg[lb_ent_reg] : lb_map_reg[lb_cur_reg];
+  wire cur_final = lb_emap_reg ? (lb_ent_valid_reg & ent_after) == {RUN_MAX{1'b0}}
+      : (lb_map_reg & after_mask) == 64'd0;
+  wire [63:0] cur_vaddr = {lb_vaddr_reg[63:6], lb_cur_reg};
   wire [BEAT_W-1:0] cur_beat;
 
   generate
@@ -351,10 +430,9 @@ module dvl_stb #(
   // commit gate, the line's op must be the committed head
   wire head_ok = sth_valid && sth_committed && sth_age == lb_age_reg && !cpl_valid_reg;
 
-  wire lb_live = lb_valid_reg && lb_fill_reg == `DVL_FILL_LIVE;
   wire lb_skip = lb_live && lb_ni_reg && !lb_aw_done_reg && !cur_active;
 
-  assign st_aw_valid = lb_live && !lb_aw_done_reg && !txn_valid_reg && head_ok
+  assign st_aw_valid = lb_live && !lb_aw_done_reg && !txn_valid_reg && head_ok && lb_next_known
       && (!lb_ni_reg || cur_active);
   assign st_aw_addr = {lb_line_reg, lb_ni_reg ? lb_cur_reg : 6'd0};
   assign st_aw_two = 1'b0;
@@ -381,8 +459,8 @@ module dvl_stb #(
   wire b_take = st_b_valid && st_b_ready;
 
   assign st_wdone_valid = b_take;
-  assign st_wdone_line = txn_line_reg;
-  assign st_wdone_two = txn_two_reg;
+  assign st_wdone_line  = txn_line_reg;
+  assign st_wdone_two   = txn_two_reg;
 
   reg cpl_set;
   reg [1:0] cpl_status_next;
@@ -467,7 +545,7 @@ module dvl_stb #(
         gat_sent_reg  <= {NWIN{1'b0}};
         gat_got_reg   <= {NWIN{1'b0}};
       end else begin
-        if (gat_move || gat_squash || cpl_set) gat_valid_reg <= 1'b0;
+        if (gat_leave || gat_squash || cpl_set) gat_valid_reg <= 1'b0;
         if (rq_load) gat_sent_reg <= gat_sent_reg | unsent_first;
         if (rsp_keep) gat_got_reg <= gat_got_reg | waiting_first;
       end
@@ -514,10 +592,14 @@ module dvl_stb #(
       gat_line_reg <= sp_line;
       gat_ni_reg <= sp_ni;
       gat_last_reg <= sp_last;
-      gat_elem_reg <= sp_elem;
-      gat_ofs_reg <= sp_ofs;
-      gat_map_reg <= sp_map;
-      gat_vaddr_reg <= sp_vaddr;
+      gat_emap_reg <= in_emap;
+      gat_elem_reg <= in_elem;
+      gat_vaddr_reg <= in_vaddr;
+      gat_ent_reg <= in_first_index;
+      gat_strb_reg <= in_strb;
+      gat_src_reg <= in_src;
+      gat_ent_valid_reg <= in_ent_valid;
+      gat_ent_ofs_reg <= in_ent_ofs;
       gat_eew_reg <= sth_eew;
       gat_vs3_reg <= sth_vs3;
       gat_row_reg <= win_row;
@@ -541,24 +623,36 @@ module dvl_stb #(
       lb_line_reg <= gat_line_reg;
       lb_ni_reg <= gat_ni_reg;
       lb_last_reg <= gat_last_reg;
+      lb_emap_reg <= gat_emap_reg;
       lb_elem_reg <= gat_elem_reg;
-      lb_map_reg <= gat_map_reg;
+      lb_map_reg <= gat_strb_reg;
       lb_vaddr_reg <= gat_vaddr_reg;
+      lb_ent_valid_reg <= gat_ent_valid_reg;
+      lb_ent_ofs_reg <= gat_ent_ofs_reg;
       lb_eew_reg <= gat_eew_reg;
       lb_data_reg <= line_data;
-      lb_cur_reg <= gat_ofs_reg;
+      lb_cur_reg <= gat_vaddr_reg[5:0];
+      lb_ent_reg <= gat_ent_reg;
       lb_cur_elem_reg <= gat_elem_reg;
-      lb_cur_vaddr_reg <= gat_vaddr_reg;
-    end else if (lb_step) begin
-      lb_cur_reg <= cur_end[5:0];
-      lb_cur_elem_reg <= lb_cur_elem_reg + {{VL_W - 1{1'b0}}, 1'b1};
-      lb_cur_vaddr_reg <= lb_cur_vaddr_reg + ({63'd0, 1'b1} << lb_eew_reg);
+    end else begin
+      if (gat_merge) begin
+        lb_last_reg <= gat_last_reg;
+        lb_map_reg  <= lb_map_reg | gat_strb_reg;
+        for (i = 0; i < 64; i = i + 1) begin
+          if (gat_strb_reg[i]) lb_data_reg[i*8+:8] <= line_data[i*8+:8];
+        end
+      end
+      if (lb_step) begin
+        lb_cur_reg <= lb_emap_reg ? ent_next_ofs : cur_end[5:0];
+        lb_ent_reg <= ent_next[2:0];
+        lb_cur_elem_reg <= lb_cur_elem_reg + {{VL_W - 1{1'b0}}, 1'b1};
+      end
     end
 
     if (aw_take) begin
       txn_age_reg   <= lb_age_reg;
       txn_elem_reg  <= lb_ni_reg ? lb_cur_elem_reg : lb_elem_reg;
-      txn_vaddr_reg <= lb_ni_reg ? lb_cur_vaddr_reg : lb_vaddr_reg;
+      txn_vaddr_reg <= lb_ni_reg ? cur_vaddr : lb_vaddr_reg;
       txn_last_reg  <= lb_last_reg && (!lb_ni_reg || cur_final);
       txn_line_reg  <= lb_line_reg;
       txn_two_reg   <= st_aw_two;
@@ -577,9 +671,9 @@ module dvl_stb #(
   assign idle = !gat_valid_reg && !lb_valid_reg && !txn_valid_reg && !cpl_valid_reg
       && rd_out_reg == {RD_W{1'b0}};
 
-  // element count, mode and segment fields serve the strided, indexed and segment payloads
+  // mode and segment fields serve the segment payloads
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, sth_sq, sth_mode, sth_nf, sth_emul, sp_count, elem_bytes};
+  wire unused_inputs = &{1'b0, sth_sq, sth_nf, sth_emul};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

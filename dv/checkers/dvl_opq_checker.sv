@@ -53,6 +53,14 @@ module dvl_opq_checker #(
 
   localparam LQ_W = LQ_DEPTH > 1 ? $clog2(LQ_DEPTH) : 1;
   localparam SQ_W = SQ_DEPTH > 1 ? $clog2(SQ_DEPTH) : 1;
+  localparam VL_W = $clog2(VLEN) + 1;
+
+  function automatic bit seg_holds(input logic [VL_W-1:0] segment, input logic [2:0] nf,
+                                   input logic [VL_W-1:0] element);
+    int first;
+    first = int'(segment) * (int'(nf) + 1);
+    seg_holds = int'(element) >= first && int'(element) <= first + int'(nf);
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -150,8 +158,50 @@ module dvl_opq_checker #(
       assert property (sq_valid_reg[i] && sq_p1_done_reg[i] |-> sq_p1_started_reg[i]);
       a_p2_after_p1 :
       assert property (sq_valid_reg[i] && sq_p2_started_reg[i] |-> sq_p1_done_reg[i]);
+
+      // the recorded range is ordered, and the first fault is kept until the entry leaves
+      a_range_ordered :
+      assert property (sq_valid_reg[i] && dvl_opq.sq_any_reg[i]
+                       |-> dvl_opq.sq_lo_reg[i*64+:64] <= dvl_opq.sq_hi_reg[i*64+:64]);
+      a_fault_kept :
+      assert property (sq_valid_reg[i] && sq_fault_reg[i] && !(st_cpl_valid && st_cpl_ready && i == sq_head_reg)
+                       && !s_flush_valid |=> sq_fault_reg[i] && $stable(
+          dvl_opq.sq_kelem_reg[i*VL_W+:VL_W]
+      ));
+
+      // the segment of a pass-1 fault holds the faulting flat element
+      a_kseg_bounds :
+      assert property (sq_valid_reg[i] && sq_fault_reg[i] && sq_kseg_ok_reg[i]
+                       |-> seg_holds(dvl_opq.sq_kseg_reg[i*VL_W+:VL_W], dvl_opq.sq_nf_reg[i*3+:3],
+                                     dvl_opq.sq_kelem_reg[i*VL_W+:VL_W]));
+    end
+
+    // strided and indexed loads have no virtual range and rely on the line signature
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin : g_lq_range
+      a_range_contiguous_only :
+      assert property (lq_valid_reg[i] && dvl_opq.lq_known_reg[i]
+                       |-> dvl_opq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_STRIDE
+                       && dvl_opq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_IDXU
+                       && dvl_opq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_IDXO);
     end
   endgenerate
+
+  // a pass-1 request gives the lowest and highest active byte, and the store range takes the
+  // minimum and maximum over the requests below the fault
+  a_p1_request_ordered :
+  assert property (dvl_opq.p1_line |-> dvl_opq.p1_lo_reg <= dvl_opq.p1_hi_reg);
+  a_p1_range_grows :
+  assert property (dvl_opq.p1_line && !s_flush_valid |=> dvl_opq.sq_any_reg[$past(
+      dvl_opq.p1_sq_reg
+  )] && dvl_opq.sq_lo_reg[$past(
+      dvl_opq.p1_sq_reg
+  )*64+:64] <= $past(
+      dvl_opq.p1_lo_reg
+  ) && dvl_opq.sq_hi_reg[$past(
+      dvl_opq.p1_sq_reg
+  )*64+:64] >= $past(
+      dvl_opq.p1_hi_reg
+  ));
 
   a_idle_empty :
   assert property (idle |-> !m_cpl_valid && !st_op_valid && !sth_valid && !ld_start);

@@ -67,6 +67,17 @@ module dvl_stb_checker #(
     st_cpl_vstart,
     st_cpl_tval,
     lb_age_reg,
+    lb_ni_reg,
+    lb_elem_reg,
+    lb_cur_elem_reg,
+    in_emap,
+    in_strb,
+    in_ent_valid,
+    sth_eew,
+    sp_take,
+    gat_merge,
+    gat_strb_reg,
+    lb_map_reg,
     rd_out_reg
 );
 
@@ -122,6 +133,17 @@ module dvl_stb_checker #(
   input [VL_W-1:0] st_cpl_vstart;
   input [63:0] st_cpl_tval;
   input [AGE_W-1:0] lb_age_reg;
+  input lb_ni_reg;
+  input [VL_W-1:0] lb_elem_reg;
+  input [VL_W-1:0] lb_cur_elem_reg;
+  input in_emap;
+  input [63:0] in_strb;
+  input [RUN_MAX-1:0] in_ent_valid;
+  input [1:0] sth_eew;
+  input sp_take;
+  input gat_merge;
+  input [63:0] gat_strb_reg;
+  input [MAP_W-1:0] lb_map_reg;
   input [RD_W-1:0] rd_out_reg;
 
   // handshake stability
@@ -182,22 +204,48 @@ module dvl_stb_checker #(
   sp_no_dead :
   assert property (@(posedge clk) disable iff (rst) sp_valid |-> sp_fill != `DVL_FILL_DEAD);
 
-  sp_live_contiguous :
+  sp_live_built :
   assert property (@(posedge clk) disable iff (rst)
       sp_valid && sp_fill == `DVL_FILL_LIVE && sth_valid && sp_age == sth_age
-      |-> sp_map != {MAP_W{1'b0}} && sth_nf == 3'd0 && (sth_mode ==
-  `DVL_MODE_UNIT
-  || sth_mode == `DVL_MODE_WHOLE || sth_mode == `DVL_MODE_MASK));
+      |-> sp_map != {MAP_W{1'b0}} && sth_nf == 3'd0 && sth_mode != `DVL_MODE_FF);
+
+  // a run never writes a byte twice, so every valid entry owns its own element slot
+  function automatic int count_ones(input logic [63:0] bits);
+    count_ones = 0;
+    for (int k = 0; k < 64; k++) count_ones += int'(bits[k]);
+  endfunction
+
+  run_disjoint :
+  assert property (@(posedge clk) disable iff (rst)
+      sp_take && in_emap && sp_fill == `DVL_FILL_LIVE
+      |-> count_ones(in_strb) == (count_ones({56'd0, in_ent_valid}) << sth_eew));
+
+  // a run joins a transaction only where it writes none of its bytes
+  merge_disjoint :
+  assert property (@(posedge clk) disable iff (rst)
+      gat_merge |-> (gat_strb_reg & lb_map_reg) == 64'd0);
+
+  // transaction shapes: a line burst from the line start, or one aligned element
+  aw_shape :
+  assert property (@(posedge clk) disable iff (rst)
+      st_aw_valid |-> (st_aw_single ? !st_aw_two && (st_aw_addr & ((PA_W'(1) << st_aw_size) - 1)) == '0
+      : st_aw_size == AXI_SIZE[2:0] && st_aw_addr[5:0] == 6'd0
+      && !(st_aw_two && st_aw_addr[11:6] == 6'h3f)));
 
   // one write transaction, and its beats match its burst
   integer txn_open;
   integer beats_expected;
   integer beats_seen;
   integer reads_open;
+  logic order_valid;
+  logic [AGE_W-1:0] order_age;
+  logic [VL_W-1:0] order_elem;
+  wire [VL_W-1:0] aw_elem = lb_ni_reg ? lb_cur_elem_reg : lb_elem_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       txn_open <= 0;
+      order_valid <= 1'b0;
       beats_expected <= 0;
       beats_seen <= 0;
       reads_open <= 0;
@@ -206,6 +254,17 @@ module dvl_stb_checker #(
       if (st_b_valid) b_after_aw : assert (txn_open == 1);
       if (st_w_valid) w_in_burst : assert (txn_open == 1 && beats_seen < beats_expected);
       if (st_b_valid && st_b_ready) b_after_beats : assert (beats_seen == beats_expected);
+
+      // transactions of one op start at increasing elements, so a byte written twice is written
+      // again only by a later element
+      if (st_aw_valid && order_valid && order_age == lb_age_reg)
+        aw_element_order : assert (aw_elem > order_elem);
+      if (st_cpl_valid && st_cpl_ready) order_valid <= 1'b0;
+      else if (st_aw_valid && st_aw_ready) begin
+        order_valid <= 1'b1;
+        order_age <= lb_age_reg;
+        order_elem <= aw_elem;
+      end
 
       if (st_aw_valid && st_aw_ready) begin
         txn_open <= txn_open + 1;
