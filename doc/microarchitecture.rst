@@ -292,13 +292,15 @@ Until the payload carries its own format bit, the format is taken from the
 mode of the oldest store (``sth_mode``).
 
 A line buffer of a live, idempotent line holds its AW until the next line of
-the op is known. When the next line is live, on the same physical line, and
-writes none of the bytes already in the buffer, its bytes are merged into the
-buffer and the transaction stays open. Otherwise the buffer is written as it
-is. An END or FAULT line never joins. A run of an indexed store with repeated
-addresses therefore ends the transaction at the repeated element, and the
-repeat goes out in the next transaction. The transaction records its first
-active element and that element's virtual address for the AXI error report.
+the op is known. When the next line is live and on the same physical line,
+its elements join the transaction in element order up to the first one that
+writes a byte already in the buffer. A byte map joins whole or not at all. If
+every element joined, the gather slot is free for the line after it.
+Otherwise the gather slot keeps the rest of the run, starting at the
+repeating element, and the buffer is written. An END or FAULT line never
+joins. An indexed store with repeated addresses therefore ends a transaction
+at each repeat, and the transaction records its first active element and
+that element's virtual address for the AXI error report.
 
 Non-idempotent lines are written one element per transaction. A cursor walks
 the elements of the line in element order: by line offset for a byte map, and

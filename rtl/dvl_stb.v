@@ -265,6 +265,7 @@ module dvl_stb #(
   reg gat_ni_reg;
   reg gat_last_reg;
   reg gat_emap_reg;
+  reg [VL_W-1:0] gat_base_reg;
   reg [VL_W-1:0] gat_elem_reg;
   reg [63:0] gat_vaddr_reg;
   reg [2:0] gat_ent_reg;
@@ -367,16 +368,53 @@ module dvl_stb #(
 
   wire lb_live = lb_valid_reg && lb_fill_reg == `DVL_FILL_LIVE;
 
-  // the next run of the op joins the transaction when it is on the same line and writes none of its
-  // bytes, so the transaction waits until the next run is known
-  wire gat_join = gat_valid_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg && lb_live
-      && !lb_ni_reg && !lb_aw_done_reg && gat_age_reg == lb_age_reg && gat_line_reg == lb_line_reg
-      && (gat_strb_reg & lb_map_reg) == 64'd0;
+  // elements of the next run join the transaction while they are on the same line and write none
+  // of its bytes, so the transaction waits until the next run is known. a run whose later element
+  // repeats a byte leaves that element and the rest of the run for the next transaction
+  reg [7:0] gat_ones;
+  reg [RUN_MAX*64-1:0] gat_ent_mask;
+  reg [RUN_MAX-1:0] gat_ent_hit;
+
+  always @* begin
+    case (gat_eew_reg)
+      2'd0: gat_ones = 8'h01;
+      2'd1: gat_ones = 8'h03;
+      2'd2: gat_ones = 8'h0f;
+      default: gat_ones = 8'hff;
+    endcase
+    for (i = 0; i < RUN_MAX; i = i + 1) begin
+      gat_ent_mask[i*64+:64] = {56'd0, gat_ones} << gat_ent_ofs_reg[i*6+:6];
+      gat_ent_hit[i] = gat_ent_valid_reg[i] && (gat_ent_mask[i*64+:64] & lb_map_reg) != 64'd0;
+    end
+  end
+
+  wire [RUN_MAX-1:0] hit_first = gat_ent_hit & (~gat_ent_hit + {{RUN_MAX - 1{1'b0}}, 1'b1});
+  wire [RUN_MAX-1:0] join_ent = gat_ent_valid_reg & (hit_first - {{RUN_MAX - 1{1'b0}}, 1'b1})
+      & ~gat_ent_hit;
+  reg [63:0] join_strb;
+  reg [2:0] rest_index;
+
+  always @* begin
+    join_strb  = 64'd0;
+    rest_index = 3'd0;
+    for (i = 0; i < RUN_MAX; i = i + 1) begin
+      if (join_ent[i]) join_strb = join_strb | gat_ent_mask[i*64+:64];
+      if (hit_first[i]) rest_index = i[2:0];
+    end
+  end
+
+  wire join_open = gat_valid_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg && lb_live
+      && !lb_ni_reg && !lb_aw_done_reg && gat_age_reg == lb_age_reg && gat_line_reg == lb_line_reg;
+  wire gat_join = join_open && (gat_emap_reg ? join_ent != {RUN_MAX{1'b0}}
+      : (gat_strb_reg & lb_map_reg) == 64'd0);
+  wire join_all = !gat_emap_reg || gat_ent_hit == {RUN_MAX{1'b0}};
+  wire [63:0] merge_strb = gat_emap_reg ? join_strb : gat_strb_reg;
   wire lb_next_known = lb_last_reg || lb_ni_reg || (gat_valid_reg && !gat_join);
 
   wire gat_move = gat_done && !lb_valid_reg;
   wire gat_merge = gat_done && gat_join;
-  assign gat_leave = gat_move || gat_merge;
+  wire gat_split = gat_merge && !join_all;
+  assign gat_leave = gat_move || (gat_merge && join_all);
 
   // element bytes at the cursor
   reg [7:0] eew_ones;
@@ -593,6 +631,7 @@ module dvl_stb #(
       gat_ni_reg <= sp_ni;
       gat_last_reg <= sp_last;
       gat_emap_reg <= in_emap;
+      gat_base_reg <= sp_elem;
       gat_elem_reg <= in_elem;
       gat_vaddr_reg <= in_vaddr;
       gat_ent_reg <= in_first_index;
@@ -605,6 +644,15 @@ module dvl_stb #(
       gat_row_reg <= win_row;
       gat_shift_reg <= win_shift;
       gat_need_reg <= win_need;
+    end
+
+    // the rest of a split run starts at its first repeating element
+    if (gat_split) begin
+      gat_elem_reg <= gat_base_reg + {{VL_W - 3{1'b0}}, rest_index};
+      gat_vaddr_reg <= {gat_vaddr_reg[63:6], gat_ent_ofs_reg[rest_index*6+:6]};
+      gat_ent_reg <= rest_index;
+      gat_strb_reg <= gat_strb_reg & ~join_strb;
+      gat_ent_valid_reg <= gat_ent_valid_reg & ~join_ent;
     end
 
     if (rq_load) begin
@@ -636,10 +684,10 @@ module dvl_stb #(
       lb_cur_elem_reg <= gat_elem_reg;
     end else begin
       if (gat_merge) begin
-        lb_last_reg <= gat_last_reg;
-        lb_map_reg  <= lb_map_reg | gat_strb_reg;
+        if (join_all) lb_last_reg <= gat_last_reg;
+        lb_map_reg <= lb_map_reg | merge_strb;
         for (i = 0; i < 64; i = i + 1) begin
-          if (gat_strb_reg[i]) lb_data_reg[i*8+:8] <= line_data[i*8+:8];
+          if (merge_strb[i]) lb_data_reg[i*8+:8] <= line_data[i*8+:8];
         end
       end
       if (lb_step) begin

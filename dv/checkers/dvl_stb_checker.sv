@@ -76,7 +76,7 @@ module dvl_stb_checker #(
     sth_eew,
     sp_take,
     gat_merge,
-    gat_strb_reg,
+    merge_strb,
     lb_map_reg,
     rd_out_reg
 );
@@ -142,7 +142,7 @@ module dvl_stb_checker #(
   input [1:0] sth_eew;
   input sp_take;
   input gat_merge;
-  input [63:0] gat_strb_reg;
+  input [63:0] merge_strb;
   input [MAP_W-1:0] lb_map_reg;
   input [RD_W-1:0] rd_out_reg;
 
@@ -220,10 +220,10 @@ module dvl_stb_checker #(
       sp_take && in_emap && sp_fill == `DVL_FILL_LIVE
       |-> count_ones(in_strb) == (count_ones({56'd0, in_ent_valid}) << sth_eew));
 
-  // a run joins a transaction only where it writes none of its bytes
+  // elements join a transaction only where they write none of its bytes
   merge_disjoint :
   assert property (@(posedge clk) disable iff (rst)
-      gat_merge |-> (gat_strb_reg & lb_map_reg) == 64'd0);
+      gat_merge |-> merge_strb != 64'd0 && (merge_strb & lb_map_reg) == 64'd0);
 
   // transaction shapes: a line burst from the line start, or one aligned element
   aw_shape :
