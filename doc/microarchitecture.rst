@@ -429,3 +429,101 @@ there are none, and for a single-element read they are elements that were
 read before the failing one. Once an op has faulted, its later items are
 drained without writes, the masked-off elements below k are filled when vma
 = 1, and the tail is left alone.
+
+Store pass-1 record
+-------------------
+
+``dvl_opq`` keeps, per store queue entry, what pass 1 found. Results arrive on
+``p1_*`` in element order, one per request, so the first fault seen is the
+first in element order, also for strided ops with a negative or zero stride
+and for indexed ops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - update
+   * - ``sq_lo``, ``sq_hi``
+     - minimum of ``p1_va_lo`` and maximum of ``p1_va_hi`` over the live
+       requests before the first fault. A request gives the lowest and the
+       highest active byte it covers, which for an element map are not its
+       first and last element
+   * - ``sq_sig``
+     - the signature bit of every live request before the first fault
+   * - ``sq_fault``, ``sq_cause``, ``sq_kelem``, ``sq_tval``
+     - the first FAULT result. Later results of the op are ignored
+   * - ``sq_kseg``
+     - ``sq_kelem`` / NFIELDS for a segment op, formed by a serial division
+       of one quotient bit per cycle while the entry is at the head and
+       before pass 2 is offered
+
+The load start gate compares virtual ranges only for unit-stride,
+fault-only-first, whole-register and mask loads (``lq_known``). Strided and
+indexed loads take no range and rely on the signature check in the TLB,
+which every load request passes.
+
+Store buffer
+------------
+
+``dvl_stb`` takes the pass-2 lines of the oldest store from ``sp_*`` into a
+gather slot, reads the data rows behind the line over port D, and moves the
+assembled line into a line buffer, which holds the transaction being formed
+or written. Up to ``64 / ROW_BYTES + 1`` rows are in flight for one line.
+The gather slot takes the next line as soon as the line buffer has taken the
+previous one, so the rows of the next transaction are read while the
+previous write waits for its B response.
+
+``dvl_stb_map`` turns the payload of a line into line strobes and, for every
+line byte, the byte of a source vector that supplies it. The source vector is
+a window of register-group bytes starting at ``src_base``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - payload
+     - source vector
+     - line byte j
+   * - byte map (unit-stride, whole-register, mask)
+     - group bytes from ``elem`` x EEW - ``ofs``
+     - source byte j, strobe ``map[j]``
+   * - element map (strided, indexed)
+     - group bytes from ``elem`` x EEW, entry i at i x EEW
+     - source byte i x EEW + (j mod EEW) of the valid entry whose element
+       slot holds j
+
+Every active element is aligned, so a line byte belongs to at most one entry
+and the element map needs only a compare of the slot bits of each offset.
+Until the payload carries its own format bit, the format is taken from the
+mode of the oldest store (``sth_mode``).
+
+A line buffer of a live, idempotent line holds its AW until the next line of
+the op is known. When the next line is live and on the same physical line,
+its elements join the transaction in element order up to the first one that
+writes a byte already in the buffer. A byte map joins whole or not at all. If
+every element joined, the gather slot is free for the line after it.
+Otherwise the gather slot keeps the rest of the run, starting at the
+repeating element, and the buffer is written. An END or FAULT line never
+joins. An indexed store with repeated addresses therefore ends a transaction
+at each repeat, and the transaction records its first active element and
+that element's virtual address for the AXI error report.
+
+Non-idempotent lines are written one element per transaction. A cursor walks
+the elements of the line in element order: by line offset for a byte map, and
+by entry for an element map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - content
+   * - ``gat_*``
+     - gather slot: payload, strobes, byte sources, rows requested and
+       received, row data
+   * - ``lb_*``
+     - line buffer: strobes, data, first element and address, entries and
+       cursor for non-idempotent lines
+   * - ``txn_*``
+     - the write awaiting its B: age, first element and address, last flag
+       and its lines (``st_wdone_*``)
+   * - ``cpl_*``
+     - the completion presented on ``st_cpl_*``

@@ -12,6 +12,7 @@ dvl_ldal.v
 dvl_ldal_word.v
 dvl_ldal_gather.v
 dvl_skid.v
+dvl_stb_map.v
 dvl_stb.v
 dvl_axi.v
 dvl_tlb_array.v
