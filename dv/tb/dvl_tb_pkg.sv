@@ -13,6 +13,7 @@ package dvl_tb_pkg;
 
   `include "tests/dvl_test_base.sv"
   `include "tests/dvl_tests.sv"
+  `include "tests/dvl_tests_fault.sv"
   `include "tests/dvl_test_list.sv"
 
   // set by the testbench top before the first clock edge

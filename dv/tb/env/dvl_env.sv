@@ -102,6 +102,9 @@ typedef enum int {
 } dvl_item_kind_e;
 
 class dvl_action;
+  // applied once no op is in flight, without waiting for idle
+  bit busy_ok;
+
   virtual function void apply(dvl_env env);
   endfunction
 endclass

@@ -553,7 +553,10 @@ module dvl_tb_issue
       present_op(item);
       return;
     end
-    if (flights.size() != 0 || !idle || in_reset) return;
+    // a fence needs only the older ops completed, so it may meet walks of squashed ops
+    if (flights.size() != 0 || in_reset) return;
+    if (!idle && !(item.kind == ITEM_SFENCE || (item.kind == ITEM_ACTION && item.action.busy_ok)))
+      return;
     void'(env.steps.pop_front());
     case (item.kind)
       ITEM_CSR: begin

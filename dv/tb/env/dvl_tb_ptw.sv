@@ -30,6 +30,9 @@ module dvl_tb_ptw
   int walk_id[$];
   u64_t walk_vpn[$];
   longint walk_due[$];
+  bit walk_stale[$];
+  u64_t walk_stale_pte[$];
+  int walk_stale_level[$];
 
   assign m_ptw_req_ready = ready_r && !rst;
   assign m_ptw_rsp_valid = rsp_valid_r && !rst;
@@ -40,14 +43,19 @@ module dvl_tb_ptw
     walk_id.delete();
     walk_vpn.delete();
     walk_due.delete();
+    walk_stale.delete();
+    walk_stale_pte.delete();
+    walk_stale_level.delete();
     env.walks_outstanding = 0;
   endfunction
 
   // a pte read fails when its beat carries an axi error in the shared error map
   function automatic bit pte_read_fails(u64_t pa);
     u64_t beat_pa;
+    bit [1:0] resp;
     beat_pa = pa & ~u64_t'(env.cfg.beat_bytes() - 1);
-    return env.errs.lookup(beat_pa) != 2'b00;
+    resp = env.errs.lookup(beat_pa);
+    return resp[1];
   endfunction
 
   // sv39 and sv48 walk over the design-side memory
@@ -99,7 +107,9 @@ module dvl_tb_ptw
     int pick;
     int ready_count;
     int choice;
+    dvl_walk_ctl ctl;
     env = dvl_tb_pkg::g_env;
+    ctl = dvl_walk_ctl::current;
     if (env != null) begin
       if (rst) begin
         if (env.walker_epoch != env.reset_epoch) reset_state();
@@ -114,8 +124,27 @@ module dvl_tb_ptw
             env.fail($sformatf("cycle %0d: walk request on slot %0d of %0d", cycle, m_ptw_req_id, NWALK));
           walk_id.push_back(int'(m_ptw_req_id));
           walk_vpn.push_back(u64_t'(m_ptw_req_vpn));
-          walk_due.push_back(longint'(cycle) +
-                             longint'(env.rng.range(env.knobs.ptw_lat_min, env.knobs.ptw_lat_max)));
+          walk_stale.push_back(0);
+          walk_stale_pte.push_back(0);
+          walk_stale_level.push_back(0);
+          if (ctl != null && ctl.stale_pte.exists(u64_t'(m_ptw_req_vpn))) begin
+            walk_stale[$] = 1;
+            walk_stale_pte[$] = ctl.stale_pte[u64_t'(m_ptw_req_vpn)];
+            walk_stale_level[$] = ctl.stale_level[u64_t'(m_ptw_req_vpn)];
+            ctl.stale_pte.delete(u64_t'(m_ptw_req_vpn));
+            ctl.stale_level.delete(u64_t'(m_ptw_req_vpn));
+            ctl.stale_open[u64_t'(m_ptw_req_vpn)] = 1;
+            walk_due.push_back(longint'(cycle) + longint'(ctl.stale_latency));
+          end else if (ctl != null && ctl.latency.exists(u64_t'(m_ptw_req_vpn)))
+            walk_due.push_back(longint'(cycle) + longint'(ctl.latency[u64_t'(m_ptw_req_vpn)]));
+          else
+            walk_due.push_back(longint'(cycle) +
+                               longint'(env.rng.range(env.knobs.ptw_lat_min, env.knobs.ptw_lat_max)));
+          if (ctl != null) begin
+            if (ctl.requests.exists(u64_t'(m_ptw_req_vpn))) ctl.requests[u64_t'(m_ptw_req_vpn)]++;
+            else ctl.requests[u64_t'(m_ptw_req_vpn)] = 1;
+            ctl.last_request[u64_t'(m_ptw_req_vpn)] = longint'(cycle);
+          end
         end
 
         // any walk that is due may answer, so slots return out of order
@@ -132,6 +161,13 @@ module dvl_tb_ptw
             end
           end
           walk(walk_vpn[pick], status, pte, level);
+          if (ctl != null) ctl.last_answer[walk_vpn[pick]] = longint'(cycle);
+          if (walk_stale[pick]) begin
+            status = 2'd0;
+            pte = walk_stale_pte[pick];
+            level = walk_stale_level[pick];
+            if (ctl != null) ctl.stale_open.delete(walk_vpn[pick]);
+          end
           rsp_valid_q = 1;
           m_ptw_rsp_id <= WALK_ID_W'(walk_id[pick]);
           m_ptw_rsp_status <= status;
@@ -140,9 +176,13 @@ module dvl_tb_ptw
           walk_id.delete(pick);
           walk_vpn.delete(pick);
           walk_due.delete(pick);
+          walk_stale.delete(pick);
+          walk_stale_pte.delete(pick);
+          walk_stale_level.delete(pick);
           env.walks_served++;
         end
         env.walks_outstanding = walk_id.size();
+        if (ctl != null && walk_id.size() > ctl.most_outstanding) ctl.most_outstanding = walk_id.size();
         ready_q = env.rng.chance(env.knobs.ptw_ready_pct);
       end
       ready_r <= ready_q;

@@ -86,6 +86,11 @@ class dvl_pt_builder;
     if (entry != 0) write_pte(entry, 0);
   endfunction
 
+  // address of the pte for va at level, 0 when the path is missing
+  function u64_t pte_pa(u64_t va, int level);
+    return find(va, level, 0);
+  endfunction
+
   function void set_flags(u64_t va, int level, bit [7:0] flags);
     u64_t entry;
     u64_t pte;
@@ -95,4 +100,25 @@ class dvl_pt_builder;
     pte[7:0] = flags;
     write_pte(entry, pte);
   endfunction
+endclass
+
+// per-page walker behaviour set by a directed test
+class dvl_walk_ctl;
+  static dvl_walk_ctl current;
+
+  // fixed latency of every walk of a page
+  int latency[u64_t];
+
+  // the next walk requested for a page answers with this leaf after stale_latency cycles, as a walk
+  // that read the table before a change; stale_open holds the pages whose stale walk is in flight
+  u64_t stale_pte[u64_t];
+  int stale_level[u64_t];
+  int stale_latency = 2600;
+  bit stale_open[u64_t];
+
+  // walk requests and responses seen per page, by cycle
+  int requests[u64_t];
+  longint last_request[u64_t];
+  longint last_answer[u64_t];
+  int most_outstanding;
 endclass

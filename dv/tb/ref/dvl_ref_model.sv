@@ -227,6 +227,13 @@ class dvl_ref_model;
     return upper == 0 || upper == (64'hffff_ffff_ffff_ffff >> top);
   endfunction
 
+  // the walker fails a pte read whose beat carries slverr or decerr in the error map
+  protected function bit pte_read_fails(u64_t pte_pa);
+    bit [1:0] resp;
+    resp = errs.lookup(pte_pa & ~u64_t'(cfg.beat_bytes() - 1));
+    return resp[1];
+  endfunction
+
   protected function int walk(u64_t va, output u64_t page);
     int levels;
     u64_t table_pa;
@@ -239,7 +246,7 @@ class dvl_ref_model;
     table_pa = xcfg.root_ppn << 12;
     for (int level = levels - 1; level >= 0; level--) begin
       pte_pa = table_pa + ((va >> (12 + 9 * level)) & 64'h1ff) * 8;
-      if (!pa_fits(pte_pa)) return FAULT_ACCESS;
+      if (!pa_fits(pte_pa) || pte_read_fails(pte_pa)) return FAULT_ACCESS;
       pte = mem.rd64(pte_pa);
       if (!pte[`DVL_PTE_V] || (!pte[`DVL_PTE_R] && pte[`DVL_PTE_W])) return FAULT_PAGE;
       ppn = (pte >> 10) & 64'h0fff_ffff_ffff;

@@ -53,6 +53,56 @@ function automatic dvl_test_base dvl_make_test(string name);
       perf.small_pages = name == "perf_stream_4k";
       test = perf;
     end
+    "walk_access", "fault_unit", "fault_stride", "fault_index": begin
+      dvl_test_fault t = new();
+      t.walk_only = name == "walk_access";
+      if (name == "fault_stride") begin
+        t.classes.push_back(FAULT_CLASS_STRIDE_UP);
+        t.classes.push_back(FAULT_CLASS_STRIDE_DOWN);
+        t.classes.push_back(FAULT_CLASS_STRIDE_ZERO);
+      end else if (name == "fault_index") begin
+        t.classes.push_back(FAULT_CLASS_INDEX_ORDERED);
+        t.classes.push_back(FAULT_CLASS_INDEX_UNORDERED);
+      end else t.classes.push_back(FAULT_CLASS_UNIT);
+      test = t;
+    end
+    "sfence_walk": begin
+      dvl_test_sfence_walk t = new();
+      test = t;
+    end
+    "asid_switch": begin
+      dvl_test_asid_switch t = new();
+      test = t;
+    end
+    "flush_decerr": begin
+      dvl_test_flush_decerr t = new();
+      test = t;
+    end
+    "walk_order": begin
+      dvl_test_walk_order t = new();
+      test = t;
+    end
+    "alias": begin
+      dvl_test_alias t = new();
+      test = t;
+    end
+    "superpage": begin
+      dvl_test_superpage t = new();
+      test = t;
+    end
+    "gather_line": begin
+      dvl_test_gather_line t = new();
+      test = t;
+    end
+    "index_repeat": begin
+      dvl_test_index_repeat t = new();
+      test = t;
+    end
+    "flush_contiguous", "flush_mix": begin
+      dvl_test_flush_storm t = new();
+      t.contiguous_only = name == "flush_contiguous";
+      test = t;
+    end
     default: return null;
   endcase
   test.name = name;
