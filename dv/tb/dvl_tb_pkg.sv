@@ -13,6 +13,8 @@ package dvl_tb_pkg;
 
   `include "tests/dvl_test_base.sv"
   `include "tests/dvl_tests.sv"
+  `include "tests/dvl_tests_perf.sv"
+  `include "tests/dvl_tests_mixed.sv"
   `include "tests/dvl_tests_fault.sv"
   `include "tests/dvl_test_list.sv"
 

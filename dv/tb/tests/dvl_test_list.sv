@@ -1,6 +1,5 @@
 function automatic dvl_test_base dvl_make_test(string name);
   dvl_test_base test;
-  dvl_test_perf_stream perf;
   case (name)
     "us_load": begin
       dvl_test_us_load t = new();
@@ -47,11 +46,43 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.contiguous_only = name == "random_contiguous";
       test = t;
     end
+    "seg_fault", "seg_straddle": begin
+      dvl_test_seg_fault t = new();
+      t.straddle = name == "seg_straddle";
+      test = t;
+    end
+    "whole_mask_fault": begin
+      dvl_test_whole_mask_fault t = new();
+      test = t;
+    end
+    "ff_resume", "ff_resume_seg": begin
+      dvl_test_ff_resume t = new();
+      t.segments = name == "ff_resume_seg";
+      test = t;
+    end
+    "ni_order": begin
+      dvl_test_ni_order t = new();
+      test = t;
+    end
+    "random_faults": begin
+      dvl_test_random_faults t = new();
+      test = t;
+    end
     "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin
-      perf = new();
-      perf.misaligned = name == "perf_stream_misaligned";
-      perf.small_pages = name == "perf_stream_4k";
-      test = perf;
+      dvl_test_perf_stream t = new();
+      t.misaligned = name == "perf_stream_misaligned";
+      t.small_pages = name == "perf_stream_4k";
+      test = t;
+    end
+    "perf_gather", "perf_gather_miss", "perf_gather_store": begin
+      dvl_test_perf_gather t = new();
+      t.tlb_misses = name == "perf_gather_miss";
+      t.store_every = name == "perf_gather_store" ? 8 : 0;
+      test = t;
+    end
+    "perf_store": begin
+      dvl_test_perf_store t = new();
+      test = t;
     end
     "walk_access", "fault_unit", "fault_stride", "fault_index": begin
       dvl_test_fault t = new();
