@@ -35,8 +35,8 @@ whether the covering test or run has passed.
      - high
      - Reads in flight at a flush or a fault cancellation become no-merge. A
        request that matches one waits for it to end and then reads again.
-     - ``store_nomerge`` (flushed read, then a store and a load of its line); ``unit_trk`` (no-merge after a flush and a cancellation); a flush while the oldest read awaits DECERR is planned with the strided and indexed tests
-     - passes, DECERR case planned
+     - ``store_nomerge`` (flushed read, then a store and a load of its line); ``flush_decerr`` (flush while the oldest read awaits DECERR, then a load of the line); ``unit_trk`` (no-merge after a flush and a cancellation)
+     - passes (server, edge)
    * - R3
      - Non-idempotent strided load whose element 0 misses the TLB and
        element 1 hits. Element 1 is read first, and past the fault if
@@ -53,8 +53,8 @@ whether the covering test or run has passed.
      - high
      - The CSR inputs change only while the ``idle`` output is high, and a
        change moves outstanding walks to invalidate-during-refill.
-     - ``tlb_pages`` changes mode and ASID only while idle; the port checker asserts it; a directed switch with a walk outstanding is planned
-     - assertion passes, directed case planned
+     - ``asid_switch`` (flush with a walk outstanding, then an ASID switch and a mode switch while idle, then the same pages); ``tlb_pages`` changes mode and ASID only while idle; the port checker asserts it
+     - passes (server, edge)
    * - R5
      - A load with no active element (v0 = 0, vl = 0, or vstart >= vl) makes
        no request and never completes. A store with no transaction never
@@ -72,8 +72,8 @@ whether the covering test or run has passed.
      - high
      - Cancellation starts when the write-back head reaches the faulting
        slot and covers only later slots of the op.
-     - ``unit_tlb`` (walks answered out of order); a directed top-level case is planned
-     - unit test passes, directed case planned
+     - ``walk_order`` (plain and fault-only-first loads and stores over two missing pages, the later one faulting and answered first); ``unit_tlb`` (walks answered out of order)
+     - passes (server, edge)
    * - R7
      - Under renaming the destination physical group holds a dead value, so
        the bytes the unit leaves unwritten come out wrong.
@@ -91,8 +91,8 @@ whether the covering test or run has passed.
      - A store transaction is one line, two lines for a segment straddling a
        line boundary, or one non-idempotent element. vstart is the first
        active element of the failing transaction, stated as a known limit.
-     - the reference model's store transactions and the stb checker's one-transaction rule; a directed top-level store-error test is planned
-     - planned
+     - ``fault_unit`` (SLVERR and DECERR on the first, last and lane-boundary elements of unit-stride stores); ``fault_stride`` and ``fault_index`` (the same for strided and indexed stores); the stb checker's one-transaction rule
+     - unit-stride passes; strided and indexed fail until built
    * - R9
      - An LMUL=8 stream larger than the TLB reach with 4 KB pages misses on
        every new page and stalls for a 40-cycle walk, about 60% of the port
@@ -124,7 +124,7 @@ whether the covering test or run has passed.
      - medium
      - A PPN hash is stored with each PTE slot at fill and T1 hashes the page
        offset. If T2 still fails, the check moves to M1.
-     - ``make synth``: the full server build meets 2.5 ns before placement (worst slack +250.3 ps), and synthesis of the TLB alone gives its T2 paths more than 1 ns of slack
+     - ``make synth``: the full server build meets 2.5 ns before placement (worst slack +250.3 ps), and synthesis of the TLB alone gives its T2 paths more than 1 ns of slack; ``alias`` checks the store-to-load ordering that the stored hash serves, with stores and loads meeting through two virtual pages on one physical page
      - passes before placement
    * - R13
      - The walker is not reset with the unit, so a response from before reset

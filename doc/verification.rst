@@ -31,7 +31,10 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        lane writes with random ready
    * - page-table walker
      - real Sv39 and Sv48 walks over the memory image, configurable
-       latency, responses out of order across walk slots, injected faults
+       latency, responses out of order across walk slots, an access fault
+       when a PTE read meets SLVERR or DECERR in the error map, and on
+       command a fixed latency per page or a stale leaf (the answer of a
+       walk that read the table before software changed it)
    * - AXI4 memory
      - reorders read responses across IDs, stalls every channel, returns
        SLVERR or DECERR by beat address, and has a fixed-latency mode (60
@@ -44,7 +47,8 @@ flop values (``+verilator+rand+reset+2``) before its reset.
 The reference model (``dv/tb/ref/dvl_ref_model.sv``) executes each op in
 program order on its own copy of memory and of the register file, element by
 element, with Sv39 and Sv48 translation, permission, attribute and AXI-error
-rules. The scoreboard (``dv/tb/ref/dvl_scoreboard.sv``) checks:
+rules. Its walk gives an access fault where the walker's PTE read fails and
+where the leaf PPN lies beyond PA_W. The scoreboard (``dv/tb/ref/dvl_scoreboard.sv``) checks:
 
 * every completion against the model (status, cause, vstart, tval, vl), in
   program order per class, and that no squashed op completes;
@@ -106,6 +110,59 @@ reported but do not fail the target.
        after reset
    * - ``us_flush``
      - random flushes, some followed by SFENCE.VMA, over unit-stride traffic
+   * - ``walk_access``
+     - walker access faults (a failed PTE read or a leaf PPN beyond PA_W)
+       on the first, a middle and the last element of unit-stride loads and
+       stores
+   * - ``fault_unit``, ``fault_stride``, ``fault_index``
+     - a page fault, walker access fault, SLVERR, DECERR and misaligned
+       address on the first, the last and each lane-boundary element (and
+       the first element of the second row and of the second register) of
+       unit-stride loads (plain and fault-only-first) and stores, strided
+       ones with positive, negative and zero stride, and ordered and
+       unordered indexed ones with index EEW 8 to 64. Each op gets fresh
+       pages, and the test counts that every planned fault was taken.
+       ``fault_unit`` also runs misaligned bases into a line whose first
+       beat returns DECERR
+   * - ``sfence_walk``
+     - SFENCE.VMA by address, by ASID, by both and global, accepted while
+       the walk of a flushed load is in flight with a stale leaf. The next
+       loads and a store to the page must use the new page, which holds
+       different data, and the page must be walked again
+   * - ``asid_switch``
+     - a load flushed with its walk outstanding, then an ASID switch and a
+       Sv39 to Sv48 switch while ``idle`` is high, each followed by loads of
+       the same virtual pages, which map to different data in each address
+       space
+   * - ``flush_decerr``
+     - a load flushed while its line read, the oldest, is stalled and will
+       return DECERR. The error is then cleared, and a younger load of the
+       line must read good data without a fault
+   * - ``walk_order``
+     - unit-stride loads (plain and fault-only-first) and stores across two
+       missing pages, the second of which faults and whose walk answers
+       first
+   * - ``alias``
+     - stores and younger loads that meet through two virtual pages mapped
+       to one physical page, with slow commit and write responses
+   * - ``superpage``
+     - 4 KB translations made resident, then a 2 MB superpage mapped over
+       them with different data, fenced by the address of one page, a load
+       of a page that still has both translations (whose old and new data
+       are equal until the next fence), a global fence, and loads and
+       stores of every page
+   * - ``prefetch_fault``
+     - a contiguous load whose next-page walk meets a failed PTE read, which
+       is then cleared, so a later load and store of that page must walk
+       again and complete without a fault
+   * - ``gather_line``
+     - indexed loads whose every element lies in one line
+   * - ``index_repeat``
+     - ordered and unordered indexed stores with repeated addresses, each
+       followed by a load of its line
+   * - ``flush_contiguous``, ``flush_mix``
+     - generated ops (the contiguous classes, and every class) under a
+       flush every 70 cycles on average, no backpressure and slow memory
    * - ``random_contiguous``
      - 2,000 generated unit-stride, whole-register, mask and
        fault-only-first loads and stores with flushes, fences and
@@ -182,7 +239,7 @@ Not yet covered
 ---------------
 
 Strided, indexed and segment access and non-idempotent regions are not
-built, so ``no_access`` and ``random_mix`` fail and are listed as known
-issues, and the directed tests planned for them in :doc:`design_review`
-do not exist yet. Line coverage, the gather targets and the formal proofs
+built, so ``no_access``, ``random_mix``, ``fault_stride``, ``fault_index``,
+``gather_line``, ``index_repeat`` and ``flush_mix`` fail and are listed as
+known issues. Line coverage, the gather targets and the formal proofs
 are not measured yet.

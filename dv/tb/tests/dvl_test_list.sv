@@ -85,7 +85,7 @@ function automatic dvl_test_base dvl_make_test(string name);
       test = t;
     end
     "walk_access", "fault_unit", "fault_stride", "fault_index": begin
-      dvl_test_fault t = new();
+      dvl_test_class_fault t = new();
       t.walk_only = name == "walk_access";
       if (name == "fault_stride") begin
         t.classes.push_back(FAULT_CLASS_STRIDE_UP);
@@ -119,6 +119,10 @@ function automatic dvl_test_base dvl_make_test(string name);
     end
     "superpage": begin
       dvl_test_superpage t = new();
+      test = t;
+    end
+    "prefetch_fault": begin
+      dvl_test_prefetch_fault t = new();
       test = t;
     end
     "gather_line": begin

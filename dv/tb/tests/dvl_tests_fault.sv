@@ -17,7 +17,7 @@ typedef enum int {
 } dvl_fault_class_e;
 
 // fresh page windows and the ways a page or a beat is made to fault
-class dvl_test_fault_base extends dvl_test_base;
+class dvl_test_window_base extends dvl_test_base;
   localparam bit [7:0] FLAGS_NO_A = 8'h87;
   localparam int WINDOW_PAGES = 16;
 
@@ -171,7 +171,7 @@ class dvl_test_fault_base extends dvl_test_base;
 endclass
 
 // a fault of every kind on the first, last and lane-boundary elements of one class
-class dvl_test_fault extends dvl_test_fault_base;
+class dvl_test_class_fault extends dvl_test_window_base;
   dvl_fault_class_e classes[$];
   bit walk_only;
 
@@ -361,8 +361,8 @@ class dvl_test_fault extends dvl_test_fault_base;
   endfunction
 endclass
 
-class dvl_fault_action extends dvl_action;
-  dvl_test_fault_base test;
+class dvl_window_action extends dvl_action;
+  dvl_test_window_base test;
   int step;
 
   virtual function void apply(dvl_env env);
@@ -371,9 +371,9 @@ class dvl_fault_action extends dvl_action;
 endclass
 
 // directed corner cases over fresh page windows
-class dvl_test_corner_base extends dvl_test_fault_base;
+class dvl_test_corner_base extends dvl_test_window_base;
   function void add_action(dvl_env env, int step, bit busy_ok);
-    dvl_fault_action action;
+    dvl_window_action action;
     dvl_op_item item;
     action = new();
     action.test = this;
@@ -406,14 +406,16 @@ class dvl_test_corner_base extends dvl_test_fault_base;
   // a load of whole lines that is flushed once its walk or read has waited 2000 cycles
   function void add_doomed_load(dvl_env env, u64_t va);
     dvl_op_item item;
-    item = item_of(unit_op(0, 64, 64, 0, 8, 0, va));
+    item = item_of(unit_op(0, 64, 64, 0, env.cfg.vlen / 64, 0, va));
     item.flush_on_stall = 1;
     env.add(item);
   endfunction
 
+  // a byte load of up to bytes, cut to vlmax
   function dvl_uop line_load(dvl_env env, u64_t va, int bytes);
     dvl_uop op;
     op = unit_op(0, 8, 8, 3, bytes, 0, va);
+    if (bytes > dvl_op_util::vlmax(op, env.cfg.vlen)) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
     op.vta = env.rng.chance(50);
     return op;
   endfunction
@@ -834,5 +836,49 @@ class dvl_test_flush_storm extends dvl_test_random_mix;
     if (env.flushes < op_count / 20 || env.ops_squashed < op_count / 10)
       env.fail($sformatf("flush_storm: only %0d flushes squashing %0d ops over %0d ops", env.flushes,
                          env.ops_squashed, op_count));
+  endfunction
+endclass
+
+// the next-page walk of a contiguous op meets a failed pte read, which clears before a later op
+// needs that page; the later op must walk again and not fault
+class dvl_test_prefetch_fault extends dvl_test_corner_base;
+  dvl_walk_ctl ctl;
+  u64_t next_pages[$];
+  u64_t pte_beats[$];
+
+  virtual function void configure(dvl_env env);
+    u64_t window;
+    u64_t page_va;
+    u64_t entry;
+    start(env);
+    ctl = new();
+    dvl_walk_ctl::current = ctl;
+    for (int round = 0; round < 8; round++) begin
+      window = new_window();
+      map_range(env, window, window + 64'hffff);
+      page_va = window + 64'h7000;
+      entry = pt.pte_pa(page_va + 64'h1000, 0);
+      pte_beats.push_back(entry & ~u64_t'(env.cfg.beat_bytes() - 1));
+      env.errs.resp[pte_beats[round]] = round % 2 ? 2'b10 : 2'b11;
+      next_pages.push_back((page_va >> 12) + 1);
+      env.add(item_of(line_load(env, page_va + u64_t'(64 * env.rng.range(0, 56)), 256)));
+      add_drain(env);
+      add_action(env, round, 0);
+      env.add(item_of(line_load(env, page_va + 64'h1000 + u64_t'(64 * env.rng.range(0, 56)), 256)));
+      env.add(item_of(unit_op(1, 64, 64, 0, 2, 0, page_va + 64'h1800)));
+    end
+  endfunction
+
+  virtual function void act(dvl_env env, int step);
+    env.errs.resp.delete(pte_beats[step]);
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    int prefetched;
+    prefetched = 0;
+    foreach (next_pages[n]) if (ctl.requests.exists(next_pages[n]) && ctl.requests[next_pages[n]] >= 2) prefetched++;
+    $display("prefetch_fault: %0d of %0d next pages were walked before and after the error cleared",
+             prefetched, next_pages.size());
+    if (prefetched == 0) env.fail("prefetch_fault: no next-page walk met the failed pte read");
   endfunction
 endclass
