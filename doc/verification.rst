@@ -126,9 +126,10 @@ reported but do not fail the target.
        beat returns DECERR
    * - ``sfence_walk``
      - SFENCE.VMA by address, by ASID, by both and global, accepted while
-       the walk of a flushed load is in flight with a stale leaf. The next
-       loads and a store to the page must use the new page, which holds
-       different data, and the page must be walked again
+       a walk with a stale leaf is in flight, either for a flushed load or
+       for the next page of a load that completed. The next loads and a
+       store to the page must use the new page, which holds different data,
+       and the page must be walked again
    * - ``asid_switch``
      - a load flushed with its walk outstanding, then an ASID switch and a
        Sv39 to Sv48 switch while ``idle`` is high, each followed by loads of

@@ -438,7 +438,7 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
     start(env);
     ctl = new();
     dvl_walk_ctl::current = ctl;
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 12; round++) begin
       window = new_window();
       map_range(env, window, window + 64'h3fff);
       va = window + 64'h1000;
@@ -452,7 +452,9 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
       ctl.stale_pte[va>>12] = ((old_pa >> 12) << 10) | u64_t'(FLAGS_RW);
       ctl.stale_level[va>>12] = 0;
 
-      add_doomed_load(env, va + u64_t'(64 * env.rng.range(0, 60)));
+      // from round 8 the stale walk is the next-page walk of a load that completes
+      if (round < 8) add_doomed_load(env, va + u64_t'(64 * env.rng.range(0, 60)));
+      else env.add(item_of(line_load(env, window + u64_t'(64 * env.rng.range(0, 60)), 64)));
       case (round % 4)
         0: add_sfence(env, 1, va + u64_t'(env.rng.range(0, 4095)), 0, 0);
         1: add_sfence(env, 0, 0, 1, env.xcfg.asid);
