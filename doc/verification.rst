@@ -129,7 +129,10 @@ reported but do not fail the target.
        a walk with a stale leaf is in flight, either for a flushed load or
        for the next page of a load that completed. The next loads and a
        store to the page must use the new page, which holds different data,
-       and the page must be walked again
+       and the page must be walked again. Where the unit holds the fence
+       until the walk ends, the stale leaf is installed first and the fence
+       must drop it. The test fails if no fence at all was accepted during
+       a walk
    * - ``asid_switch``
      - a load flushed with its walk outstanding, then an ASID switch and a
        Sv39 to Sv48 switch while ``idle`` is high, each followed by loads of

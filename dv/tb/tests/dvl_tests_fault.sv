@@ -473,11 +473,16 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
     during[step] = ctl.stale_open.exists(pages[step]);
   endfunction
 
+  // the unit may hold a fence until its walks end, and then the stale leaf is installed before the
+  // fence, so a round counts toward the fence-during-walk case only when the walk was still out
   virtual function void final_check(dvl_env env);
+    int count;
+    count = 0;
+    foreach (during[n]) if (during[n]) count++;
+    $display("sfence_walk: %0d of %0d fences accepted while the stale walk was outstanding", count,
+             during.size());
+    if (count == 0) env.fail("sfence_walk: no fence was accepted while a stale walk was outstanding");
     foreach (pages[n]) begin
-      if (!during[n])
-        env.fail($sformatf("sfence_walk: round %0d fence was not accepted while the walk of page %h was outstanding",
-                           n, pages[n] << 12));
       if (!ctl.requests.exists(pages[n]) || ctl.requests[pages[n]] < 2)
         env.fail($sformatf("sfence_walk: round %0d page %h was not walked again after the fence", n,
                            pages[n] << 12));
