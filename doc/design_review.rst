@@ -45,8 +45,11 @@ whether the covering test or run has passed.
      - high
      - Non-idempotent requests wait until their slot is the write-back head
        and the op is committed, never merge, and stop at the first error.
-     - planned with non-idempotent access
-     - not built
+     - ``ni_order`` (strided load with element 0 missing the TLB, indexed
+       load with repeated indices, SLVERR on a middle element, device order
+       and commit checked at the AXI port); ``random_faults``
+     - fails, loads from non-idempotent regions go out as line reads before
+       commit
    * - R4
      - A walk outstanding across a change of ASID or mode returns afterwards
        and is installed under the new address space.

@@ -25,7 +25,8 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        older op has completed, flushes at random ages (never past a
        committed op) and sends SFENCE.VMA after some flushes, flushes every
        younger op after a trap, and changes the translation CSRs only while
-       ``idle`` is high
+       ``idle`` is high. It also writes the attribute table over APB while
+       the unit is idle and reads each register back
    * - lane register files
      - row reads on ports A and D with random ready and response latency,
        lane writes with random ready
@@ -55,6 +56,11 @@ rules. The scoreboard (``dv/tb/ref/dvl_scoreboard.sv``) checks:
   after commit, in program order per address, and that a squashed store
   writes nothing;
 * that no two outstanding reads hold the same line;
+* that every access to a region the attribute table marks non-idempotent
+  is the model's next one in program order, is a single element with
+  ``ARCACHE`` or ``AWCACHE`` 0000, comes after the op's commit, and that no
+  two such reads are outstanding together (reads are checked at the AR
+  handshake);
 * at the end of the test, the whole memory image and register file.
 
 ``dv/checkers/dvl_port_checker.sv`` checks the top-level ports: handshake
@@ -112,6 +118,36 @@ reported but do not fail the target.
        backpressure
    * - ``random_mix``
      - 2,000 generated ops of every class
+   * - ``us_fault``, ``elem_fault``
+     - unit-stride (with fault-only-first), strided and indexed loads and
+       stores, masked and unmasked, with a page fault (no mapping or a
+       clear A bit), an access fault (a physical page beyond PA_W or a
+       no-load or no-store region) or an AXI error placed on the first
+       active, the last or a lane-word, row or register boundary element
+   * - ``seg_fault``
+     - the same faults for unit-stride, strided and indexed segment ops with
+       2 to 8 fields, on any field of the chosen segment
+   * - ``seg_straddle``
+     - segments whose faulting field is the first on a new page, so the
+       segment straddles the faulting page, loads and stores; an AXI error
+       there checks that a store writes the first part and then traps
+   * - ``whole_mask_fault``
+     - whole-register and mask loads and stores with the same faults
+   * - ``ff_resume``, ``ff_resume_seg``
+     - fault-only-first loads trimmed at k > 0 and trapping at k = 0, also
+       from vstart = k, and ops of every class that trap at k and then run
+       again from vstart = k once the page is mapped or the error removed
+       (``ff_resume_seg`` for segment, strided and indexed ops)
+   * - ``ni_order``
+     - non-idempotent regions: a strided load whose element 0 misses the
+       TLB (or has no mapping) while the later ones hit, indexed loads and
+       stores with repeated indices, an SLVERR or DECERR on a middle element,
+       unit-stride and segment loads and stores, all with commits held back
+   * - ``random_faults``
+     - 2,000 generated ops of every class over pages that page fault, lack
+       the A bit, lie in no-load and no-store or non-idempotent regions or
+       return AXI errors, with flushes, fences and an attribute table write
+       every 200 ops
    * - ``unit_tlb``
      - the TLB alone against an independent Sv39/Sv48 translation model:
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
@@ -129,8 +165,8 @@ reported but do not fail the target.
        with 40-cycle walks (``make perf``)
 
 The shipped builds run every test. The CI extremes (``x_small``,
-``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load`` and
-``us_store`` runs and the unit testbenches.
+``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
+``us_store`` and ``random_faults`` runs and the unit testbenches.
 
 Protocol models
 ---------------
@@ -181,8 +217,8 @@ there.
 Not yet covered
 ---------------
 
-Strided, indexed and segment access and non-idempotent regions are not
-built, so ``no_access`` and ``random_mix`` fail and are listed as known
-issues, and the directed tests planned for them in :doc:`design_review`
-do not exist yet. Line coverage, the gather targets and the formal proofs
+Strided, indexed and segment access and the ordering of non-idempotent
+loads are not built, so ``no_access``, ``random_mix``, ``random_faults``,
+``elem_fault``, ``seg_fault``, ``seg_straddle``, ``ff_resume_seg`` and
+``ni_order`` fail and are listed as known issues. Line coverage, the gather targets and the formal proofs
 are not measured yet.

@@ -52,6 +52,22 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.straddle = name == "seg_straddle";
       test = t;
     end
+    "us_fault": begin
+      dvl_test_seg_fault t = new();
+      t.forms = '{FORM_UNIT};
+      t.nf_min = 1;
+      t.nf_max = 1;
+      t.rounds = 8;
+      test = t;
+    end
+    "elem_fault": begin
+      dvl_test_seg_fault t = new();
+      t.forms = '{FORM_STRIDE, FORM_INDEX};
+      t.nf_min = 1;
+      t.nf_max = 1;
+      t.rounds = 4;
+      test = t;
+    end
     "whole_mask_fault": begin
       dvl_test_whole_mask_fault t = new();
       test = t;

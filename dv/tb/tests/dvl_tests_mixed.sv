@@ -213,9 +213,9 @@ class dvl_test_fault_base extends dvl_test_base;
     beat = env.cfg.beat_bytes();
     target = k;
 
-    // target offset inside F, off the page start only for axi errors
+    // target offset inside F, off the page start only for axi errors outside a straddle
     offset = 0;
-    if (kind == PLACE_AXI && env.rng.chance(50)) offset = u64_t'(env.rng.range(0, 4096 / beat - 1) * beat);
+    if (kind == PLACE_AXI && field == 0 && env.rng.chance(50)) offset = u64_t'(env.rng.range(0, 4096 / beat - 1) * beat);
 
     // distance from the base to the target
     stride = 0;
@@ -318,39 +318,46 @@ class dvl_test_fault_base extends dvl_test_base;
   endfunction
 endclass
 
-// every segment form with 2 to 8 fields, masked and unmasked, loads and stores, faults on the
-// first, the last and lane-boundary segments; straddle puts the faulting field past a page start
+// faults on the first, the last and lane-boundary elements (segments) of the given forms and
+// field counts, masked and unmasked, loads and stores; straddle puts the faulting field past a
+// page start, so the segment straddles the faulting page
 class dvl_test_seg_fault extends dvl_test_fault_base;
   bit straddle;
+  dvl_form_e forms[$];
+  int nf_min = 2;
+  int nf_max = 8;
+  int rounds = 1;
 
   virtual function void configure(dvl_env env);
     dvl_op_item item;
     int k;
     int field;
     int turn;
-    int nf;
     bit store;
-    dvl_form_e form;
     dvl_place_e kind;
     apply_plusargs();
     setup(env);
     mild_backpressure(env);
+    if (forms.size() == 0) forms = '{FORM_UNIT, FORM_STRIDE, FORM_INDEX};
     turn = env.rng.range(0, PLACE_KINDS - 1);
-    for (int f = 0; f < 3; f++)
-      for (nf = 2; nf <= 8; nf++)
-        for (int s = 0; s < 2; s++)
-          for (int which = 0; which < 3; which++) begin
-            form = dvl_form_e'(f);
-            store = s == 1;
-            item = make_op(env, form, store, nf, env.rng.chance(50), form == FORM_UNIT && env.rng.chance(30));
-            k = position(env, item.op, which);
-            if (k < 0) continue;
-            kind = next_kind(env, turn);
-            if (straddle && kind == PLACE_NONE) kind = PLACE_PAGE;
-            field = straddle ? env.rng.range(1, nf - 1) : (env.rng.chance(50) ? 0 : env.rng.range(0, nf - 1));
-            place(env, item, k, field, kind, which == 0);
-            env.add(item);
-          end
+    for (int round = 0; round < rounds; round++)
+      foreach (forms[f])
+        for (int nf = nf_min; nf <= nf_max; nf++)
+          for (int s = 0; s < 2; s++)
+            for (int which = 0; which < 3; which++) begin
+              store = s == 1;
+              item = make_op(env, forms[f], store, nf, env.rng.chance(50),
+                             forms[f] == FORM_UNIT && env.rng.chance(30));
+              k = position(env, item.op, which);
+              if (k < 0) continue;
+              kind = next_kind(env, turn);
+              if (straddle && kind == PLACE_NONE) kind = PLACE_PAGE;
+              if (nf == 1) field = 0;
+              else if (straddle) field = env.rng.range(1, nf - 1);
+              else field = env.rng.chance(50) ? 0 : env.rng.range(0, nf - 1);
+              place(env, item, k, field, kind, which == 0);
+              env.add(item);
+            end
   endfunction
 endclass
 
