@@ -143,6 +143,16 @@ reported but do not fail the target.
        TLB (or has no mapping) while the later ones hit, indexed loads and
        stores with repeated indices, an SLVERR or DECERR on a middle element,
        unit-stride and segment loads and stores, all with commits held back
+   * - ``attr_table``
+     - attribute table writes between unit-stride loads and stores:
+       no-load and no-store regions of sizes below 12, 12 to 30 and above
+       47 bits, bases off the region boundary, disabled regions, and Bare
+       mode now and then. Each write must flush the TLB, so the next op
+       sees the new bits
+   * - ``flush_decerr``
+     - a load whose read returns DECERR is held in memory and flushed, and
+       younger loads of the same line, whose own reads return OKAY, must
+       not take that read's error
    * - ``random_faults``
      - 2,000 generated ops of every class over pages that page fault, lack
        the A bit, lie in no-load and no-store or non-idempotent regions or

@@ -80,6 +80,14 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_ni_order t = new();
       test = t;
     end
+    "flush_decerr": begin
+      dvl_test_flush_decerr t = new();
+      test = t;
+    end
+    "attr_table": begin
+      dvl_test_attr_table t = new();
+      test = t;
+    end
     "random_faults": begin
       dvl_test_random_faults t = new();
       test = t;

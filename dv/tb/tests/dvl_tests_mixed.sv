@@ -669,3 +669,114 @@ class dvl_test_random_faults extends dvl_test_random_mix;
     end
   endfunction
 endclass
+
+// attribute table writes between ops: no-load and no-store regions of every size, unaligned bases,
+// disabled regions, and bare mode; each write flushes the tlb, so the next op sees the new bits
+class dvl_test_attr_table extends dvl_test_fault_base;
+  virtual function void configure(dvl_env env);
+    u64_t va[8];
+    u64_t pa[8];
+    u64_t base;
+    dvl_uop op;
+    dvl_op_item step;
+    int page;
+    int region;
+    int size;
+    int eew;
+    int vl;
+    bit bare;
+    apply_plusargs();
+    setup(env);
+    mild_backpressure(env);
+    foreach (va[n]) begin
+      va[n] = next_va + (u64_t'(n) << 12);
+      pa[n] = good_page();
+      pt.map(va[n], pa[n], 0, FLAGS_RW);
+    end
+    next_va += 64'h9000;
+
+    for (int round = 0; round < op_count / 6; round++) begin
+      page = env.rng.range(0, 7);
+      region = env.rng.range(1, 7);
+      case (env.rng.range(0, 5))
+        0: size = env.rng.range(0, 12);
+        1: size = 13;
+        2: size = env.rng.range(14, 30);
+        3: size = env.rng.range(48, 63);
+        default: size = 12;
+      endcase
+      // a base inside the page, or for larger regions one whose block may or may not hold it
+      base = pa[page] + u64_t'(env.rng.range(0, 4095));
+      if (size > 12 && size < 48 && env.rng.chance(50)) base = base + (u64_t'(env.rng.range(1, 255)) << size);
+      program_region(env, region, base, size, 0, env.rng.chance(60), env.rng.chance(60), env.rng.chance(85));
+
+      // bare mode now and then, where the table is checked on the physical address itself
+      bare = env.rng.chance(15);
+      if (bare) begin
+        step = new();
+        step.kind = ITEM_CSR;
+        step.satp_mode = 4'd0;
+        step.priv = 2'd1;
+        env.add(step);
+      end
+
+      for (int n = 0; n < 6; n++) begin
+        eew = 8 << env.rng.range(0, 3);
+        op = unit_op(n % 2 == 1, eew, eew, 3, 0, 0, 0);
+        vl = env.rng.range(1, dvl_op_util::vlmax(op, env.cfg.vlen) < 64 ? dvl_op_util::vlmax(op, env.cfg.vlen) : 64);
+        op.vl = vl;
+        target = env.rng.chance(75) ? page : env.rng.range(0, 7);
+        op.rs1 = (bare ? pa[target] : va[target]) + (u64_t'(env.rng.range(0, 4096 - vl * eew / 8)) & ~u64_t'(eew / 8 - 1));
+        env.add(item_of(op));
+      end
+
+      if (bare) begin
+        step = new();
+        step.kind = ITEM_CSR;
+        step.satp_mode = 4'd8;
+        step.root_ppn = pt.root_ppn();
+        step.asid = env.xcfg.asid;
+        step.priv = 2'd1;
+        env.add(step);
+      end
+    end
+  endfunction
+endclass
+
+// a load whose read of line x stalls on a DECERR beat is flushed; a younger load of x must not take
+// that read's error and reads the line again once it has ended
+class dvl_test_flush_decerr extends dvl_test_base;
+  virtual function void configure(dvl_env env);
+    u64_t line;
+    dvl_op_item item;
+    dvl_uop op;
+    apply_plusargs();
+    use_bare(env, 64'h0600_0000 + (u64_t'(env.rng.range(0, 255)) << 12), 4096, 1);
+    no_backpressure(env);
+    env.knobs.rd_lat_min = 8;
+    env.knobs.rd_lat_max = 8;
+    env.knobs.stall_line_en = 1;
+    env.knobs.stall_from_beat = 0;
+    env.knobs.stall_max_cycles = 400;
+    env.knobs.stall_error_once = 1;
+    line = region_va + (u64_t'(env.rng.range(4, 60)) << 6);
+    env.knobs.stall_line = line;
+    env.errs.resp[line + u64_t'(env.rng.range(0, env.cfg.beat_bytes() < 64 ? 64 / env.cfg.beat_bytes() - 1 : 0) *
+                                 env.cfg.beat_bytes())] = env.rng.chance(50) ? 2'b11 : 2'b10;
+
+    op = unit_op(0, 8, 8, 3, 64, 0, line);
+    item = item_of(op);
+    item.flush_on_stall = 1;
+    env.add(item);
+    for (int n = 0; n < 4; n++) begin
+      op = unit_op(0, 8 << (n % 4), 8 << (n % 4), 3, 0, 0, line);
+      op.vl = env.rng.range(1, 64 / (dvl_op_util::width_eew(op.width) / 8));
+      if (op.vl > dvl_op_util::vlmax(op, env.cfg.vlen)) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+      env.add(item_of(op));
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    if (!env.stall_hit) env.fail("flush_decerr: the read of the flushed load was never stalled");
+  endfunction
+endclass
