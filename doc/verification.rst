@@ -157,7 +157,9 @@ reported but do not fail the target.
      - 2,000 generated ops of every class over pages that page fault, lack
        the A bit, lie in no-load and no-store or non-idempotent regions or
        return AXI errors, with flushes, fences and an attribute table write
-       every 200 ops
+       every 200 ops. ``random_faults_contiguous`` keeps to unit-stride,
+       whole-register, mask and fault-only-first ops and leaves device
+       memory out
    * - ``unit_tlb``
      - the TLB alone against an independent Sv39/Sv48 translation model:
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
@@ -176,7 +178,8 @@ reported but do not fail the target.
 
 The shipped builds run every test. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
-``us_store`` and ``random_faults`` runs and the unit testbenches.
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
+the unit testbenches.
 
 Protocol models
 ---------------

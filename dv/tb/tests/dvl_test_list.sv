@@ -88,8 +88,9 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_attr_table t = new();
       test = t;
     end
-    "random_faults": begin
+    "random_faults", "random_faults_contiguous": begin
       dvl_test_random_faults t = new();
+      t.contiguous_only = name == "random_faults_contiguous";
       test = t;
     end
     "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin

@@ -579,7 +579,8 @@ class dvl_test_ni_order extends dvl_test_fault_base;
 endclass
 
 // random ops of every class over a window with unmapped, no-access, non-idempotent and erroring
-// pages, with flushes, fences and attribute table writes between ops
+// pages, with flushes, fences and attribute table writes between ops; the contiguous variant keeps
+// to unit-stride, whole-register, mask and fault-only-first ops and leaves out device memory
 class dvl_test_random_faults extends dvl_test_random_mix;
   localparam u64_t ACCESS_PA = 64'h6000_0000;
   localparam u64_t NI_PA = 64'h7000_0000;
@@ -642,21 +643,28 @@ class dvl_test_random_faults extends dvl_test_random_mix;
     env.knobs.flush_permille = 4;
     env.knobs.sfence_after_flush_pct = 25;
     program_region(env, 0, ACCESS_PA, 24, 0, 1, 1, 1);
-    program_region(env, 1, NI_PA, 24, 1, 0, 0, 1);
+    program_region(env, 1, NI_PA, 24, !contiguous_only, 0, 0, 1);
 
     gen = new(env.cfg);
     gen.add_window(region_va, region_va + u64_t'(region_bytes));
-    gen.segment_pct = 15;
+    gen.segment_pct = contiguous_only ? 0 : 15;
     gen.misalign_pct = 2;
     gen.index_max = 16 * 1024;
     for (int i = 0; i < op_count; i++) begin
       // a table write now and then over one ordinary page: it turns device memory or no-load
       if (i % 200 == 199) begin
         pa = good[env.rng.range(0, good.size() - 1)];
-        program_region(env, 2, pa, 12, env.rng.chance(50), env.rng.chance(30), env.rng.chance(30),
-                       env.rng.chance(70));
+        program_region(env, 2, pa, 12, !contiguous_only && env.rng.chance(50), env.rng.chance(30),
+                       env.rng.chance(30), env.rng.chance(70));
       end
       kind = dvl_op_kind_e'(env.rng.range(0, 7));
+      if (contiguous_only)
+        case (env.rng.range(0, 3))
+          0: kind = DVL_OP_UNIT;
+          1: kind = DVL_OP_WHOLE;
+          2: kind = DVL_OP_MASK;
+          default: kind = DVL_OP_FF;
+        endcase
       op = null;
       for (int attempt = 0; attempt < 20 && op == null; attempt++) op = gen.gen(kind, env.rng.chance(40));
       if (op == null) continue;
