@@ -25,7 +25,8 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        older op has completed, flushes at random ages (never past a
        committed op) and sends SFENCE.VMA after some flushes, flushes every
        younger op after a trap, and changes the translation CSRs only while
-       ``idle`` is high
+       ``idle`` is high. It also writes the attribute table over APB while
+       the unit is idle and reads each register back
    * - lane register files
      - row reads on ports A and D with random ready and response latency,
        lane writes with random ready
@@ -59,6 +60,11 @@ where the leaf PPN lies beyond PA_W. The scoreboard (``dv/tb/ref/dvl_scoreboard.
   after commit, in program order per address, and that a squashed store
   writes nothing;
 * that no two outstanding reads hold the same line;
+* that every access to a region the attribute table marks non-idempotent
+  is the model's next one in program order, is a single element with
+  ``ARCACHE`` or ``AWCACHE`` 0000, comes after the op's commit, and that no
+  two such reads are outstanding together (reads are checked at the AR
+  handshake);
 * at the end of the test, the whole memory image and register file.
 
 ``dv/checkers/dvl_port_checker.sv`` checks the top-level ports: handshake
@@ -173,6 +179,48 @@ reported but do not fail the target.
        backpressure
    * - ``random_mix``
      - 2,000 generated ops of every class
+   * - ``us_fault``, ``elem_fault``
+     - unit-stride (with fault-only-first), strided and indexed loads and
+       stores, masked and unmasked, with a page fault (no mapping or a
+       clear A bit), an access fault (a physical page beyond PA_W or a
+       no-load or no-store region) or an AXI error placed on the first
+       active, the last or a lane-word, row or register boundary element
+   * - ``seg_fault``
+     - the same faults for unit-stride, strided and indexed segment ops with
+       2 to 8 fields, on any field of the chosen segment
+   * - ``seg_straddle``
+     - segments whose faulting field is the first on a new page, so the
+       segment straddles the faulting page, loads and stores; an AXI error
+       there checks that a store writes the first part and then traps
+   * - ``whole_mask_fault``
+     - whole-register and mask loads and stores with the same faults
+   * - ``ff_resume``, ``ff_resume_seg``
+     - fault-only-first loads trimmed at k > 0 and trapping at k = 0, also
+       from vstart = k, and ops of every class that trap at k and then run
+       again from vstart = k once the page is mapped or the error removed
+       (``ff_resume_seg`` for segment, strided and indexed ops)
+   * - ``ni_order``
+     - non-idempotent regions: a strided load whose element 0 misses the
+       TLB (or has no mapping) while the later ones hit, indexed loads and
+       stores with repeated indices, an SLVERR or DECERR on a middle element,
+       unit-stride and segment loads and stores, all with commits held back
+   * - ``attr_table``
+     - attribute table writes between unit-stride loads and stores:
+       no-load and no-store regions of sizes below 12, 12 to 30 and above
+       47 bits, bases off the region boundary, disabled regions, and Bare
+       mode now and then. Each write must flush the TLB, so the next op
+       sees the new bits
+   * - ``flush_decerr``
+     - a load whose read returns DECERR is held in memory and flushed, and
+       younger loads of the same line, whose own reads return OKAY, must
+       not take that read's error
+   * - ``random_faults``
+     - 2,000 generated ops of every class over pages that page fault, lack
+       the A bit, lie in no-load and no-store or non-idempotent regions or
+       return AXI errors, with flushes, fences and an attribute table write
+       every 200 ops. ``random_faults_contiguous`` keeps to unit-stride,
+       whole-register, mask and fault-only-first ops and leaves device
+       memory out
    * - ``unit_tlb``
      - the TLB alone against an independent Sv39/Sv48 translation model:
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
@@ -194,8 +242,9 @@ reported but do not fail the target.
        with 40-cycle walks (``make perf``)
 
 The shipped builds run every test. The CI extremes (``x_small``,
-``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load`` and
-``us_store`` runs and the unit testbenches.
+``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
+the unit testbenches.
 
 Reference programs
 ------------------
@@ -387,8 +436,7 @@ there.
 Not yet covered
 ---------------
 
-Strided, indexed and segment access and non-idempotent regions are not
-built, so ``no_access``, ``random_mix``, ``fault_stride``, ``fault_index``,
-``gather_line``, ``index_repeat`` and ``flush_mix`` fail and are listed as
-known issues. Line coverage, the gather targets and the formal proofs
+Strided, indexed and segment access and the ordering of non-idempotent
+loads are not complete, and the tests listed in ``dv/tests/known_issues.txt``
+fail for that reason. Line coverage and the formal proofs
 are not measured yet.
