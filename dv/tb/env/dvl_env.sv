@@ -372,6 +372,7 @@ class dvl_env;
   bit stall_released_by_write;
   bit stall_timed_out;
   longint stall_release_cycle = -1;
+  longint stall_hit_cycle = -1;
 
   // port traffic for the performance tests
   longint lw_cycle[$];

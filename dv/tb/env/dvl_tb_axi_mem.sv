@@ -149,6 +149,7 @@ module dvl_tb_axi_mem
     if (env.knobs.stall_line_en && !env.stall_hit && (b.addr >> 6) == (env.knobs.stall_line >> 6)) begin
       b.stalled = 1;
       env.stall_hit = 1;
+      env.stall_hit_cycle = longint'(cycle);
       env.stall_release = 0;
       env.stall_release_cycle = -1;
     end
@@ -342,6 +343,7 @@ module dvl_tb_axi_mem
             if (reads[i].stalled && longint'(cycle) > reads[i].accept_cycle + env.knobs.stall_max_cycles) begin
               env.stall_release = 1;
               env.stall_timed_out = 1;
+              env.stall_release_cycle = longint'(cycle);
             end
         end
 

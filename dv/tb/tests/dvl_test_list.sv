@@ -62,6 +62,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_perf_store t = new();
       test = t;
     end
+    "drain_decerr": begin
+      dvl_test_drain_decerr t = new();
+      test = t;
+    end
     default: return null;
   endcase
   test.name = name;

@@ -283,3 +283,93 @@ class dvl_test_perf_store extends dvl_test_perf;
     end
   endfunction
 endclass
+
+// between rounds: checks the round that ended and arms the read stall for the next
+class dvl_drain_round extends dvl_action;
+  u64_t lines[$];
+  int round;
+  int overlapped;
+  longint w_beats_start;
+
+  function void check_round(dvl_env env);
+    if (!env.stall_hit) env.fail($sformatf("drain_decerr: round %0d, the read of the error line was never held", round));
+    else if (!env.stall_timed_out)
+      env.fail($sformatf("drain_decerr: round %0d, the held read was released by a write", round));
+    else if (env.w_beats == w_beats_start) env.fail($sformatf("drain_decerr: round %0d, the store wrote nothing", round));
+    else if (env.w_last_cycle < env.stall_hit_cycle)
+      $display("drain_decerr: round %0d, the read was issued at cycle %0d, after the store had drained, so the case did not arise",
+               round, env.stall_hit_cycle);
+    else if (env.w_last_cycle >= env.stall_release_cycle)
+      env.fail($sformatf("drain_decerr: round %0d, the store drained until cycle %0d, after the read awaiting DECERR was released at cycle %0d",
+                         round, env.w_last_cycle, env.stall_release_cycle));
+    else begin
+      overlapped++;
+      $display("drain_decerr: round %0d, read held from cycle %0d, store drained by cycle %0d, read released at cycle %0d",
+               round, env.stall_hit_cycle, env.w_last_cycle, env.stall_release_cycle);
+    end
+  endfunction
+
+  virtual function void apply(dvl_env env);
+    if (round > 0) check_round(env);
+    round++;
+    if (lines.size() == 0) return;
+    env.knobs.stall_line = lines.pop_front();
+    env.knobs.stall_from_beat = 0;
+    env.stall_hit = 0;
+    env.stall_release = 0;
+    env.stall_released_by_write = 0;
+    env.stall_timed_out = 0;
+    env.stall_release_cycle = -1;
+    w_beats_start = env.w_beats;
+  endfunction
+endclass
+
+// a store drains while the only read in flight, which is also the oldest, is held in memory and then
+// returns DECERR; the store must finish before that read is released
+class dvl_test_drain_decerr extends dvl_test_base;
+  int rounds = 8;
+  dvl_drain_round between;
+
+  function void add_between(dvl_env env);
+    dvl_op_item item;
+    item = new();
+    item.kind = ITEM_ACTION;
+    item.action = between;
+    env.add(item);
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_uop store;
+    dvl_uop load;
+    u64_t line;
+    u64_t store_base;
+    apply_plusargs();
+    use_bare(env, 64'h0300_0000, 64 * 1024, 0);
+    no_backpressure(env);
+    env.knobs.stall_line_en = 1;
+    env.knobs.stall_max_cycles = 1500;
+    // slow write responses keep the store draining long after the load's read is issued
+    env.knobs.b_lat_min = 50;
+    env.knobs.b_lat_max = 60;
+    between = new();
+    for (int round = 0; round < rounds; round++) begin
+      line = 64'h0380_0000 + u64_t'(round) * 64'h1000 + u64_t'(env.rng.range(0, 63) * 64);
+      between.lines.push_back(line);
+      for (int beat = 0; beat < 64 / env.cfg.beat_bytes(); beat++)
+        env.errs.resp[line+u64_t'(beat*env.cfg.beat_bytes())] = 2'b11;
+      add_between(env);
+      store_base = region_va + u64_t'(round) * 64'h2000 + u64_t'(env.rng.range(0, 7) * 8);
+      env.add(item_of(unit_op(1, 64, 64, 3, 32, 0, store_base)));
+      env.add(item_of(unit_op(0, 64, 64, 0, 8, 0, line)));
+    end
+    add_between(env);
+  endfunction
+
+  // a load whose line shares a signature bit with the older store may wait for it, which the
+  // specification allows, and such a round does not test the case
+  virtual function void final_check(dvl_env env);
+    if (between.overlapped < rounds / 2)
+      env.fail($sformatf("drain_decerr: the store drained beside the held read in %0d of %0d rounds, fewer than half",
+                         between.overlapped, rounds));
+  endfunction
+endclass
