@@ -34,9 +34,8 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        latency, responses out of order across walk slots, injected faults
    * - AXI4 memory
      - reorders read responses across IDs, stalls every channel, returns
-       SLVERR or DECERR by beat address, and has a fixed-latency mode (60
-       cycles from the AR handshake to the first R beat, one beat a cycle)
-       for the performance tests
+       SLVERR or DECERR by beat address, and has a fixed-latency mode for
+       the performance tests (see `Performance`_)
 
 Every model starts from random contents, and the RTL starts from random
 flop values (``+verilator+rand+reset+2``) before its reset.
@@ -123,14 +122,81 @@ reported but do not fail the target.
        after a store completion, a flush and a cancellation, every buffer
        busy while a tracker is free, reordered and interleaved reads with
        error beats, a reset in mid-traffic
-   * - ``perf_stream``, ``perf_stream_misaligned``, ``perf_stream_4k``
-     - LMUL=8 unit-stride load streams at a fixed 60-cycle latency, line
-       aligned, off a line boundary, and over 4 KB pages past the TLB reach
-       with 40-cycle walks (``make perf``)
+   * - ``drain_decerr``
+     - eight rounds of a store draining while the only read in flight is
+       held in memory for 1,500 cycles and then returns DECERR. The store
+       must finish before the read is released in every round where the
+       read was issued before the store had drained, and that must happen
+       in at least half of the rounds
+   * - ``perf_*``
+     - the performance tests (see `Performance`_)
 
-The shipped builds run every test. The CI extremes (``x_small``,
+The shipped builds run every test, and ``make test`` also runs the
+performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load`` and
 ``us_store`` runs and the unit testbenches.
+
+Performance
+-----------
+
+The performance tests run the AXI memory in its fixed-latency mode: the
+first R beat of a read comes 60 cycles after its AR handshake and the beats
+follow one a cycle, the B of a write comes 60 cycles after its last W beat,
+and no channel or lane port stalls. Walks take 40 cycles. Each test prints a
+``PERF`` line with its figure and target, fails when the figure is below the
+target of its build, and prints where the cycles went as seen at the ports
+(reads issued per cycle, the mean and peak reads outstanding, walks, lane
+bytes and writes). ``make test`` and ``make perf`` collect the ``PERF``
+lines in ``build/perf/results.txt``.
+
+A rate is counted over a window from the first to the last R beat of the
+measured stream, both cycles included, and a stream has at least 64 ops.
+Load bandwidth is the R beats in the window divided by its length. A gather
+rate is the active elements of the stream divided by the same window. The
+store drain counts the bytes whose strobe is high from the first to the
+last W beat. A test that needs a translation before it measures first runs
+a one-element load, and counting starts once that load has drained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stream
+     - target (server, edge)
+   * - ``perf_stream``
+     - 64 ``vle64.v`` at LMUL=8 and vl = VLMAX over consecutive lines in
+       a 1 GB page, line-aligned base
+     - 90% of the port
+   * - ``perf_stream_misaligned``
+     - the same from a base 24 bytes past a line start
+     - 90% of the port
+   * - ``perf_stream_4k``
+     - the same over 4 KB pages, 25% longer than the TLB reach, so every
+       new page misses
+     - 90% of the port
+   * - ``perf_gather``
+     - 64 ``vluxei32.v`` (LMUL=8) or ``vluxei64.v`` (LMUL=4), chosen per
+       op, at SEW = 32, unmasked with vl = VLMAX. Offsets are uniform over
+       a 1 MiB window on 4-byte boundaries, and the window lies in one
+       2 MB page that is walked before counting starts
+     - 0.8 and 0.2 elements per cycle
+   * - ``perf_gather_miss``
+     - the same, with one element at a random position in every 16
+       consecutive elements of the stream sent to a 4 KB page of its own.
+       These pages are 16 KB apart, so no two share a TLB sector, and each
+       of them walks
+     - 0.6 and 0.15 elements per cycle
+   * - ``perf_gather_store``
+     - ``perf_gather`` with a ``vse32.v`` at LMUL=1 and vl = VLMAX to the
+       other half of the 2 MB page after every eighth gather
+     - none
+   * - ``perf_store``
+     - 64 ``vse64.v`` at LMUL=8 and vl = VLMAX over consecutive lines
+     - none
+
+The gather tests also check that exactly four lane bytes were written per
+element, and the missing-element test that at least one walk was made per
+element placed to miss.
 
 Protocol models
 ---------------
@@ -182,7 +248,7 @@ Not yet covered
 ---------------
 
 Strided, indexed and segment access and non-idempotent regions are not
-built, so ``no_access`` and ``random_mix`` fail and are listed as known
-issues, and the directed tests planned for them in :doc:`design_review`
-do not exist yet. Line coverage, the gather targets and the formal proofs
-are not measured yet.
+built, so ``no_access``, ``random_mix`` and the three gather performance
+tests fail and are listed as known issues, and the directed tests planned
+for them in :doc:`design_review` do not exist yet. Line coverage, the
+gather targets and the formal proofs are not measured yet.

@@ -68,9 +68,9 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build, and the bound checkers with the server build |
-| `make test` | the unit testbenches and the top-level tests of `dv/tests/regress.txt` under Verilator 5.052, on fixed seeds |
+| `make test` | the unit testbenches, the top-level tests of `dv/tests/regress.txt` and the performance tests of `dv/tests/perf.txt` under Verilator 5.052, on fixed seeds |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets, and memories outside the RAM wrapper |
-| `make perf` | the performance tests of `dv/tests/perf.txt` at a fixed 60-cycle memory latency |
+| `make perf` | the performance tests of `dv/tests/perf.txt` alone, at a fixed 60-cycle memory latency, with their figures in `build/perf/results.txt` |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
 | `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, about 20 minutes (outside CI) |
@@ -79,24 +79,32 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 
 ## Measured results
 
+The performance rows are measured by `make test`, which fails on a missed target, and by `make perf`, which runs them alone. The memory answers 60 cycles after each AR handshake and 60 cycles after each last W beat, walks take 40 cycles, and nothing stalls.
+
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit-stride load, LMUL=8, 60-cycle latency, server, line-aligned base | at least 90% of port bandwidth | 97.5% | `make perf` |
+| unit-stride load, LMUL=8, server, line-aligned base | at least 90% of port bandwidth | 97.5% | `make perf` |
 | the same, server, base off a line boundary | at least 90% | 92.8% | `make perf` |
 | the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 96.9% | `make perf` |
-| unit-stride load, LMUL=8, 60-cycle latency, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make perf` |
+| unit-stride load, LMUL=8, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make perf` |
 | the same, edge, base off a line boundary | at least 90% | 95.5% | `make perf` |
 | the same, edge, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 95.5% | `make perf` |
-| 32-bit gather over 1 MiB, all TLB hits, server and edge | 0.8 and 0.2 elements per cycle | not measured, gathers not built | `make perf` |
+| 32-bit gather over 1 MiB, all TLB hits, server and edge | 0.8 and 0.2 elements per cycle | not measured, indexed loads not built | `make perf` |
+| the same with one element in 16 behind a 40-cycle walk, server and edge | 0.6 and 0.15 elements per cycle | not measured, indexed loads not built | `make perf` |
+| the same gathers with a unit-stride store after every eighth, server and edge | none | not measured, indexed loads not built | `make perf` |
+| unit-stride store drain, LMUL=8, server | none | 0.987 bytes per cycle, 1.5% of the port | `make perf` |
+| the same, edge | none | 0.899 bytes per cycle, 5.6% of the port | `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed | clean scoreboard | fails, strided, indexed and segment not built | `make test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +250.3 ps (298,441 cells, 41,386 um2 without the two RAMs) | `make synth` |
 
-Bandwidth is counted as R beats per cycle between the first and the last beat of a stream of at least 64 ops.
+Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
+
+Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.8 cycles a line in the server build and 71.2 in the edge build.
 
 ## Known issues
 
-- Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`). The gather targets are not measured.
+- Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`). The gather tests stop on the load write-back checker's assertion at their first gather, so the gather targets are not measured and those tests are listed as well.
 - Loads from non-idempotent regions are not held until commit and go out as ordinary line reads. Stores to them are written one element per transaction, as specified.
 - The directed set of bare-metal programs for QEMU is not written yet.
 - The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
