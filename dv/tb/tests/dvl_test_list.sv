@@ -167,6 +167,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.contiguous_only = name == "flush_contiguous";
       test = t;
     end
+    "drain_decerr": begin
+      dvl_test_drain_decerr t = new();
+      test = t;
+    end
     default: return null;
   endcase
   test.name = name;
