@@ -209,7 +209,7 @@ reported but do not fail the target.
        47 bits, bases off the region boundary, disabled regions, and Bare
        mode now and then. Each write must flush the TLB, so the next op
        sees the new bits
-   * - ``flush_decerr``
+   * - ``decerr_reload``
      - a load whose read returns DECERR is held in memory and flushed, and
        younger loads of the same line, whose own reads return OKAY, must
        not take that read's error

@@ -84,8 +84,8 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_ni_order t = new();
       test = t;
     end
-    "flush_decerr": begin
-      dvl_test_flush_decerr t = new();
+    "decerr_reload": begin
+      dvl_test_decerr_reload t = new();
       test = t;
     end
     "attr_table": begin

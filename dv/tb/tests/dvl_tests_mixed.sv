@@ -753,7 +753,7 @@ endclass
 
 // a load whose read of line x stalls on a DECERR beat is flushed; a younger load of x must not take
 // that read's error and reads the line again once it has ended
-class dvl_test_flush_decerr extends dvl_test_base;
+class dvl_test_decerr_reload extends dvl_test_base;
   virtual function void configure(dvl_env env);
     u64_t line;
     dvl_op_item item;
