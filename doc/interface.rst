@@ -1501,6 +1501,27 @@ own. Masked-off and prestart elements are never accessed. Because commit
 requires every older op to have completed, non-idempotent accesses reach the
 port in program order.
 
+The device sees the following order for a load op with non-idempotent
+elements:
+
+* No element read of the op is issued before the op is committed and every
+  element before it has been read (or translated, for an element that
+  faults) and passed to the lane write stage. An element after a fault is
+  never read.
+* At most one non-idempotent element read is outstanding in the unit. The
+  next one is issued after the last R beat of the previous one, in element
+  order (for an indexed op, the order of the index register, also when two
+  indices name one address).
+* After a read returns SLVERR or DECERR, no further element of the op is
+  read. The op traps at that element (or is trimmed there, for
+  fault-only-first with k > 0), and the elements before it are written.
+* Idempotent elements of the same op may still be read early, as a line,
+  but never a line that holds a non-idempotent element.
+
+Two elements of one indexed op that name the same address are read twice.
+Each is written with the data of its own read only if they fall in
+different line requests of the op, as listed under `Known limits`_.
+
 Ordering
 --------
 
@@ -1611,6 +1632,10 @@ of that transaction may or may not have been written, and no later
 transaction is issued. A store transaction is one line (or two for a segment
 that straddles a line boundary), so up to a line of the store's bytes at or
 above vstart may have changed when it traps.
+
+Two elements of a non-idempotent indexed load that name the same address and
+fall in one line request are each read from the device, in order, but both
+are written with the data of the later read.
 
 A store segment that straddles a 4 KB page is written as two transactions.
 An AXI error on the second part is reported with vstart at that segment after

@@ -114,6 +114,11 @@ Channels
      - trk and axi
      - read request (line, or one element when ``ld_ar_single``) with ID =
        tracker index, and read beats with an error bit for SLVERR or DECERR
+   * - ``slot_head``
+     - trk to tlb
+     - index of the write-back head slot, the oldest slot not yet consumed.
+       tlb releases a non-idempotent request only when its slot equals it
+       and its op is committed
    * - ``wb_*``
      - trk to ldal
      - valid/ready. The head slot as items in order. A LIVE slot gives one
@@ -196,6 +201,11 @@ Replay slot payload
      - flat elements covered from ``elem``, inactive ones included
    * - ``vline``
      - virtual address of the line, bits 63 to 6
+   * - ``eew``
+     - element width as log2 bytes, used to split a non-idempotent slot
+   * - ``emap``
+     - 1 when ``map`` holds run entries (strided and indexed modes), 0 for a
+       byte mask
 
 A run never spans a page, and the elements of one slot lie in
 non-decreasing beat order, so a beat error always falls after every element
@@ -233,10 +243,44 @@ event is marked as if it had been in flight, and M2 compares its own line
 with the written lines in that cycle, so a hit is refused in the cycle of the
 event as well as after it.
 
-The marking is not registered, which is why no timing margin against younger
+The marking is not registered, so no timing margin against younger
 loads is needed. For reference, a load younger than the store to a written
 line is held by the start gate or parked on the store signature until the
 store completes. stb presents the completion (``st_cpl_valid``) at the
 earliest one cycle after the last write response, and the load then needs
 the T1, T2 and M1 stages before M2, so it reaches M2 at least four cycles
 after its line was marked.
+
+Non-idempotent requests
+-----------------------
+
+tlb parks a LIVE request whose page is non-idempotent until its slot is the
+write-back head (``slot_head``) and its op is committed. Both conditions are
+taken in T1, because neither can change back before the slot is filled. A
+parked entry wakes when both hold, passes T1 and T2 again and leaves with
+``tk_ni``. The head cannot pass an unfilled slot, so at most one
+non-idempotent request is between tlb and the head at a time, and every
+earlier slot of the op has been written back (or the op cancelled, in which
+case the cancellation reaches the park queue no later than the head moves).
+
+In trk a non-idempotent request never merges. A hit on any tracker holds M2
+until that tracker frees. A miss allocates a tracker, which is marked
+no-merge, and a buffer, and starts the element sequencer (``dvl_trk_ni``)
+instead of a line read. The sequencer reads the slot's ``map``, ``eew`` and
+``emap`` through the payload port, which the head does not use while its
+slot is unfilled. It issues one single-element read at a time (``ld_ar_single``,
+ARSIZE = ``eew``, ARID = the tracker), waits for its response and merges the
+element's bytes into a beat register, which it writes to the buffer on
+every response. A beat is marked arrived once an element of a later beat
+has been read, and every beat once the slot stops. The slot stops after its
+last element or at the first error response. The error bit is then set on
+the beat of the failing element and every later beat, and ``wb_err_ofs`` of
+the failing beat's item names the failing element's line offset. Line reads
+wait while the sequencer has a request for the shared AR skid.
+
+Elements are taken in map order: element starts of the byte mask in
+ascending offset for ``emap`` = 0, and valid run entries in entry order for
+``emap`` = 1. Two entries with the same offset are read twice, but the
+buffer keeps one beat per offset, so both are written back with the later
+data.
+

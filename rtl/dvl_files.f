@@ -16,4 +16,5 @@ dvl_tlb_park.v
 dvl_tlb_attr.v
 dvl_trk_match.v
 dvl_trk_head.v
+dvl_trk_ni.v
 dvl_top.v

@@ -26,6 +26,7 @@ module dvl_tlb #(
     s_flush_age,
     s_commit_valid,
     s_commit_age,
+    slot_head,
     cancel_valid,
     cancel_age,
     ldreq_valid,
@@ -124,11 +125,9 @@ module dvl_tlb #(
   // flush, commit, cancellation
   input s_flush_valid;
   input [AGE_W-1:0] s_flush_age;
-  // commit is for the non-idempotent release, which this unit does not do yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input s_commit_valid;
   input [AGE_W-1:0] s_commit_age;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input [SLOT_W-1:0] slot_head;
   input cancel_valid;
   input [AGE_W-1:0] cancel_age;
 
@@ -427,6 +426,24 @@ module dvl_tlb #(
   assign s_sfence_ready = !rst && !f1_valid_reg;
   assign sfence_fire = s_sfence_valid && s_sfence_ready;
 
+  // commit point, for the release of non-idempotent requests
+  reg commit_any_reg;
+  reg [AGE_W-1:0] commit_age_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_any_reg <= 1'b0;
+    end else if (s_commit_valid) begin
+      commit_any_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_commit_valid) begin
+      commit_age_reg <= s_commit_age;
+    end
+  end
+
   // load pipeline registers
   reg l1_valid_reg;
   reg [PARK_W-1:0] l1_entry_reg;
@@ -465,6 +482,7 @@ module dvl_tlb #(
   reg l2_same_ld_reg;
   reg l2_same_st_reg;
   reg [SQ_DEPTH-1:0] l2_older_reg;
+  reg l2_ni_go_reg;
 
   // walk slots allocated last cycle, for requests whose t1 missed them
   reg ld_new_valid_reg;
@@ -517,6 +535,12 @@ module dvl_tlb #(
     for (q = 0; q < SQ_DEPTH; q = q + 1)
     l1_older[q] = age_younger(l1_age_reg, sq_sig_age[q*AGE_W+:AGE_W]);
   end
+
+  // A non-idempotent request goes out only from the head slot of a committed op. Both
+  // conditions hold until the slot is filled, so they are taken in t1.
+  wire l1_ni_go = (slot_head == l1_slot_reg) && commit_any_reg && !age_younger(
+      l1_age_reg, commit_age_reg
+  );
 
   // load t2
   reg tk_valid_reg;
@@ -604,6 +628,7 @@ module dvl_tlb #(
   reg ld_park_noslot;
   reg [SQ_DEPTH-1:0] ld_park_sig;
   reg ld_park_ready;
+  reg ld_park_ni;
 
   always @* begin
     ld_emit = 1'b0;
@@ -619,6 +644,7 @@ module dvl_tlb #(
     ld_park_noslot = 1'b0;
     ld_park_sig = {SQ_DEPTH{1'b0}};
     ld_park_ready = 1'b0;
+    ld_park_ni = 1'b0;
     ld_alloc_need = 1'b0;
     ld_flush_all = 1'b0;
     if (ld_eval) begin
@@ -651,6 +677,9 @@ module dvl_tlb #(
         end else if (ld_sig_bare != {SQ_DEPTH{1'b0}}) begin
           ld_park = 1'b1;
           ld_park_sig = ld_sig_bare;
+        end else if (l2_bare_attr_reg[ATTR_NI] && !l2_ni_go_reg) begin
+          ld_park = 1'b1;
+          ld_park_ni = 1'b1;
         end else begin
           ld_emit = 1'b1;
           ld_emit_line = ld_line_bare;
@@ -695,6 +724,9 @@ module dvl_tlb #(
       end else if (ld_sig_tr != {SQ_DEPTH{1'b0}}) begin
         ld_park = 1'b1;
         ld_park_sig = ld_sig_tr;
+      end else if (ld_attr[ATTR_NI] && !l2_ni_go_reg) begin
+        ld_park = 1'b1;
+        ld_park_ni = 1'b1;
       end else begin
         ld_emit = 1'b1;
         ld_emit_ni = ld_attr[ATTR_NI];
@@ -751,7 +783,7 @@ module dvl_tlb #(
       .park_walk_id(ld_park_walk_id),
       .park_noslot(ld_park_noslot),
       .park_sig(ld_park_sig),
-      .park_ni(1'b0),
+      .park_ni(ld_park_ni),
       .park_ready(ld_park_ready),
       .done_valid(ld_done),
       .done_index(l2_entry_reg),
@@ -770,6 +802,9 @@ module dvl_tlb #(
       .walk_event_fault(f1_fault),
       .walk_event_page(f1_fault_page),
       .sq_sig_valid(sq_sig_valid),
+      .slot_head(slot_head),
+      .commit_any(commit_any_reg),
+      .commit_age(commit_age_reg),
       .busy(park_busy)
   );
 
@@ -840,6 +875,7 @@ module dvl_tlb #(
       l2_same_ld_reg <= l2_valid_reg && (l2_vpn == l1_vpn);
       l2_same_st_reg <= s2_valid && (s2_vpn == l1_vpn);
       l2_older_reg <= l1_older;
+      l2_ni_go_reg <= l1_ni_go;
     end else if (ld_eval) begin
       l2_valid_reg <= 1'b0;
     end else if (l2_valid_reg) begin

@@ -56,6 +56,9 @@ module dvl_tlb_park #(
     input                walk_event_fault,
     input                walk_event_page,
     input [SQ_DEPTH-1:0] sq_sig_valid,
+    input [  SLOT_W-1:0] slot_head,
+    input                commit_any,
+    input [   AGE_W-1:0] commit_age,
 
     output busy
 );
@@ -70,10 +73,7 @@ module dvl_tlb_park #(
   reg     [    NPARK*WALK_W-1:0] walk_id_reg;
   reg     [           NPARK-1:0] wait_slot_reg;
   reg     [  NPARK*SQ_DEPTH-1:0] sig_mask_reg;
-  // the non-idempotent wait is held but not yet released on commit
-  /* verilator lint_off UNUSEDSIGNAL */
   reg     [           NPARK-1:0] ni_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg     [           NPARK-1:0] fault_reg;
   reg     [           NPARK-1:0] fault_page_reg;
 
@@ -121,7 +121,9 @@ module dvl_tlb_park #(
           (cancel_valid && (cancel_age == age_reg[we*AGE_W+:AGE_W]));
       wake[we] = (wait_walk_reg[we] && walk_event_valid && (walk_id_reg[we*WALK_W+:WALK_W] == walk_event_id))
           || (wait_slot_reg[we] && walk_event_valid)
-          || ((sig_mask_reg[we*SQ_DEPTH+:SQ_DEPTH] & ~sq_sig_valid) != {SQ_DEPTH{1'b0}});
+          || ((sig_mask_reg[we*SQ_DEPTH+:SQ_DEPTH] & ~sq_sig_valid) != {SQ_DEPTH{1'b0}})
+          || (ni_reg[we] && (slot_reg[we*SLOT_W+:SLOT_W] == slot_head) && commit_any
+              && !age_younger(age_reg[we*AGE_W+:AGE_W], commit_age));
     end
   end
 

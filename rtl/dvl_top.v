@@ -226,6 +226,7 @@ module dvl_top #(
   wire                        slot_alloc_valid;
   wire                        slot_alloc_ready;
   wire [          SLOT_W-1:0] slot_tail;
+  wire [          SLOT_W-1:0] slot_head;
   wire                        slot_pl_last;
   wire [      `DVL_REQ_W-1:0] slot_pl_kind;
   wire [            VL_W-1:0] slot_pl_elem;
@@ -234,6 +235,8 @@ module dvl_top #(
   wire [           BEATS-1:0] slot_pl_beats;
   wire [         COUNT_W-1:0] slot_pl_count;
   wire [                63:6] slot_pl_vline;
+  wire [                 1:0] slot_pl_eew;
+  wire                        slot_pl_emap;
 
   // load port requests
   wire                        ldreq_valid;
@@ -395,6 +398,10 @@ module dvl_top #(
   wire                        ldal_idle;
   wire                        stb_idle;
   wire                        axi_idle;
+
+  // element width and map format of a slot, tied until the generator drives them
+  assign slot_pl_eew = 2'd0;
+  assign slot_pl_emap = 1'b0;
 
   assign idle = opq_idle && agen_idle && tlb_idle && trk_idle && ldal_idle && stb_idle && axi_idle;
 
@@ -661,6 +668,7 @@ module dvl_top #(
       .s_flush_age(s_flush_age),
       .s_commit_valid(s_commit_valid),
       .s_commit_age(s_commit_age),
+      .slot_head(slot_head),
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
       .ldreq_valid(ldreq_valid),
@@ -784,6 +792,7 @@ module dvl_top #(
       .slot_alloc_valid(slot_alloc_valid),
       .slot_alloc_ready(slot_alloc_ready),
       .slot_tail(slot_tail),
+      .slot_head(slot_head),
       .slot_pl_last(slot_pl_last),
       .slot_pl_kind(slot_pl_kind),
       .slot_pl_elem(slot_pl_elem),
@@ -792,6 +801,8 @@ module dvl_top #(
       .slot_pl_beats(slot_pl_beats),
       .slot_pl_count(slot_pl_count),
       .slot_pl_vline(slot_pl_vline),
+      .slot_pl_eew(slot_pl_eew),
+      .slot_pl_emap(slot_pl_emap),
       .tk_valid(tk_valid),
       .tk_ready(tk_ready),
       .tk_age(tk_age),

@@ -36,6 +36,7 @@ module dvl_trk #(
     slot_alloc_valid,
     slot_alloc_ready,
     slot_tail,
+    slot_head,
     slot_pl_last,
     slot_pl_kind,
     slot_pl_elem,
@@ -44,6 +45,8 @@ module dvl_trk #(
     slot_pl_beats,
     slot_pl_count,
     slot_pl_vline,
+    slot_pl_eew,
+    slot_pl_emap,
 
     tk_valid,
     tk_ready,
@@ -91,17 +94,17 @@ module dvl_trk #(
   `include "dvl_func.vh"
 
   localparam PTR_W = SLOT_W + 1;
-  localparam PL_W = 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
+  localparam HEAD_PL_W = 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
+  localparam PL_W = 3 + HEAD_PL_W;
   localparam DADDR_W = (BEATS > 1) ? SLOT_W + BEAT_W : SLOT_W;
   localparam REF_W = SLOT_W + 1;
-  localparam [2:0] SIZE_PORT = AXI_SIZE[2:0];
 
   input clk;
   input rst;
 
   input s_flush_valid;
   input [AGE_W-1:0] s_flush_age;
-  // commit and the non-idempotent bit gate single-element reads, which this unit does not issue yet
+  // commit gates non-idempotent requests in the tlb, ahead of this unit
   /* verilator lint_off UNUSEDSIGNAL */
   input s_commit_valid;
   input [AGE_W-1:0] s_commit_age;
@@ -118,6 +121,7 @@ module dvl_trk #(
   input slot_alloc_valid;
   output slot_alloc_ready;
   output [SLOT_W-1:0] slot_tail;
+  output [SLOT_W-1:0] slot_head;
   input slot_pl_last;
   input [`DVL_REQ_W-1:0] slot_pl_kind;
   input [VL_W-1:0] slot_pl_elem;
@@ -126,6 +130,8 @@ module dvl_trk #(
   input [BEATS-1:0] slot_pl_beats;
   input [COUNT_W-1:0] slot_pl_count;
   input [63:6] slot_pl_vline;
+  input [1:0] slot_pl_eew;
+  input slot_pl_emap;
 
   input tk_valid;
   output tk_ready;
@@ -134,9 +140,7 @@ module dvl_trk #(
   input [`DVL_FILL_W-1:0] tk_fill;
   input [`DVL_CAUSE_W-1:0] tk_cause;
   input [LINE_W-1:0] tk_line;
-  /* verilator lint_off UNUSEDSIGNAL */
   input tk_ni;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   output ld_ar_valid;
   input ld_ar_ready;
@@ -205,8 +209,15 @@ module dvl_trk #(
   wire                        beat_valid;
   wire [          SLOT_W-1:0] beat_buf;
   wire [          BEAT_W-1:0] beat_index;
+  wire [      AXI_DATA_W-1:0] beat_data;
   wire                        beat_last;
+  wire [           BEATS-1:0] arrive_mask;
+  wire [           BEATS-1:0] arrive_err;
+  wire                        ni_pl_read;
+  wire                        ni_err_valid;
+  wire [                 5:0] ni_err_ofs;
   wire [          LINE_W-1:0] ar_line;
+  wire [                 5:0] ar_ofs;
   wire                        match_busy;
 
   // the issue pointer is read only by the bound checker
@@ -216,6 +227,8 @@ module dvl_trk #(
   wire                        consume_valid;
   wire                        consume_live;
   wire [          SLOT_W-1:0] consume_buf;
+  wire                        head_pl_rd_en;
+  wire [          SLOT_W-1:0] head_pl_rd_addr;
   wire                        pl_rd_en;
   wire [          SLOT_W-1:0] pl_rd_addr;
   wire [            PL_W-1:0] pl_rd_data;
@@ -238,17 +251,48 @@ module dvl_trk #(
 
   wire [BEATS-1:0] alloc_beats = slot_pl_beats;
 
-  // an error covers its whole beat
+  // A line read error covers its whole beat. A non-idempotent element error names its
+  // element, which is kept until the buffer is taken again.
+  reg ni_err_held_reg;
+  reg [SLOT_W-1:0] ni_err_buf_reg;
+  reg [5:0] ni_err_ofs_reg;
+  wire [5:0] beat_start;
+  wire err_same_beat;
+
   generate
     if (BEATS > 1) begin : g_err_ofs
-      assign wb_err_ofs = {wb_beat, {(6 - BEAT_W) {1'b0}}};
+      assign beat_start = {wb_beat, {(6 - BEAT_W) {1'b0}}};
+      assign err_same_beat = (ni_err_ofs_reg[5:AXI_SIZE] == wb_beat);
     end else begin : g_err_ofs_one
-      assign wb_err_ofs = 6'd0;
+      assign beat_start = 6'd0;
+      assign err_same_beat = 1'b1;
     end
   endgenerate
 
+  wire ni_err_here = ni_err_held_reg && (consume_buf == ni_err_buf_reg) && err_same_beat;
+
+  assign wb_err_ofs = ni_err_here ? ni_err_ofs_reg : beat_start;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ni_err_held_reg <= 1'b0;
+    end else if (beat_valid && ni_err_valid) begin
+      ni_err_held_reg <= 1'b1;
+    end else if (fill_alloc && alloc_onehot_buf[ni_err_buf_reg]) begin
+      ni_err_held_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_valid && ni_err_valid) begin
+      ni_err_buf_reg <= beat_buf;
+      ni_err_ofs_reg <= ni_err_ofs;
+    end
+  end
+
   assign slot_alloc_ready = ready_reg && !occupancy[SLOT_W];
   assign slot_tail = tail_reg[SLOT_W-1:0];
+  assign slot_head = head_reg[SLOT_W-1:0];
   assign ld_r_ready = ready_reg;
 
   always @(posedge clk) begin
@@ -271,6 +315,8 @@ module dvl_trk #(
       .wr_en(alloc_take),
       .wr_addr(slot_tail),
       .wr_data({
+        slot_pl_eew,
+        slot_pl_emap,
         slot_pl_last,
         slot_pl_kind,
         slot_pl_elem,
@@ -360,8 +406,7 @@ module dvl_trk #(
 
       genvar j;
       for (j = 0; j < BEATS; j = j + 1) begin : g_beat
-        localparam [BEAT_W-1:0] BEAT = j;
-        wire arrive_here = beat_here && (beat_index == BEAT);
+        wire arrive_here = beat_here && arrive_mask[j];
 
         always @(posedge clk) begin
           if (rst || alloc_here) begin
@@ -373,7 +418,7 @@ module dvl_trk #(
 
         always @(posedge clk) begin
           if (arrive_here) begin
-            buf_err_reg[m*BEATS+j] <= ld_r_err;
+            buf_err_reg[m*BEATS+j] <= arrive_err[j];
           end
         end
       end
@@ -387,7 +432,7 @@ module dvl_trk #(
       .clk(clk),
       .wr_en(beat_valid),
       .wr_addr(beat_addr(beat_buf, beat_index)),
-      .wr_data(ld_r_data),
+      .wr_data(beat_data),
       .rd_en(data_rd_en),
       .rd_addr(data_rd_addr),
       .rd_data(data_rd_data)
@@ -429,6 +474,8 @@ module dvl_trk #(
       .tk_fill(tk_fill),
       .tk_cause(tk_cause),
       .tk_line(tk_line),
+      .tk_ni(tk_ni),
+      .slot_head(slot_head),
       .buf_free(~buf_busy_reg),
       .fill_valid(fill_valid),
       .fill_slot(fill_slot),
@@ -439,23 +486,39 @@ module dvl_trk #(
       .fill_merge(fill_merge),
       .merge_buf(merge_buf),
       .alloc_onehot_buf(alloc_onehot_buf),
+      .ni_pl_read(ni_pl_read),
+      .pl_map(pl_rd_data[58+COUNT_W+:MAP_W]),
+      .pl_eew(pl_rd_data[PL_W-1:PL_W-2]),
+      .pl_emap(pl_rd_data[PL_W-3]),
       .ld_ar_valid(ld_ar_valid),
       .ld_ar_ready(ld_ar_ready),
       .ld_ar_id(ld_ar_id),
       .ld_ar_line(ar_line),
+      .ld_ar_single(ld_ar_single),
+      .ld_ar_ofs(ar_ofs),
+      .ld_ar_size(ld_ar_size),
       .ld_r_valid(ld_r_valid),
       .ld_r_ready(ld_r_ready),
       .ld_r_id(ld_r_id),
+      .ld_r_data(ld_r_data),
+      .ld_r_err(ld_r_err),
       .beat_valid(beat_valid),
       .beat_buf(beat_buf),
       .beat_index(beat_index),
+      .beat_data(beat_data),
       .beat_last(beat_last),
+      .arrive_mask(arrive_mask),
+      .arrive_err(arrive_err),
+      .ni_err_valid(ni_err_valid),
+      .ni_err_ofs(ni_err_ofs),
       .busy(match_busy)
   );
 
-  assign ld_ar_addr   = {ar_line, 6'b0};
-  assign ld_ar_single = 1'b0;
-  assign ld_ar_size   = SIZE_PORT;
+  assign ld_ar_addr = {ar_line, ar_ofs};
+
+  // the sequencer borrows the payload port, which the head never reads while its slot is unfilled
+  assign pl_rd_en   = head_pl_rd_en || ni_pl_read;
+  assign pl_rd_addr = ni_pl_read ? fill_slot : head_pl_rd_addr;
 
   // write-back head
   dvl_trk_head #(
@@ -488,9 +551,9 @@ module dvl_trk #(
       .slot_beats(slot_beats_reg),
       .buf_arrived(buf_arrived_reg),
       .buf_err(buf_err_reg),
-      .pl_rd_en(pl_rd_en),
-      .pl_rd_addr(pl_rd_addr),
-      .pl_rd_data(pl_rd_data),
+      .pl_rd_en(head_pl_rd_en),
+      .pl_rd_addr(head_pl_rd_addr),
+      .pl_rd_data(pl_rd_data[HEAD_PL_W-1:0]),
       .data_rd_en(data_rd_en),
       .data_rd_addr(data_rd_addr),
       .data_rd_data(data_rd_data),

@@ -37,6 +37,8 @@ module dvl_trk_match #(
     tk_fill,
     tk_cause,
     tk_line,
+    tk_ni,
+    slot_head,
 
     buf_free,
 
@@ -50,18 +52,33 @@ module dvl_trk_match #(
     merge_buf,
     alloc_onehot_buf,
 
+    ni_pl_read,
+    pl_map,
+    pl_eew,
+    pl_emap,
+
     ld_ar_valid,
     ld_ar_ready,
     ld_ar_id,
     ld_ar_line,
+    ld_ar_single,
+    ld_ar_ofs,
+    ld_ar_size,
 
     ld_r_valid,
     ld_r_ready,
     ld_r_id,
+    ld_r_data,
+    ld_r_err,
     beat_valid,
     beat_buf,
     beat_index,
+    beat_data,
     beat_last,
+    arrive_mask,
+    arrive_err,
+    ni_err_valid,
+    ni_err_ofs,
 
     busy
 );
@@ -69,7 +86,8 @@ module dvl_trk_match #(
   `include "dvl_params.vh"
   `include "dvl_func.vh"
 
-  localparam AR_W = TRK_W + LINE_W;
+  localparam AR_W = 1 + 3 + 6 + TRK_W + LINE_W;
+  localparam [2:0] SIZE_PORT = AXI_SIZE[2:0];
   localparam [BEAT_W-1:0] BEAT_END = BEATS[BEAT_W-1:0] - 1'b1;
 
   input clk;
@@ -89,6 +107,8 @@ module dvl_trk_match #(
   input [`DVL_FILL_W-1:0] tk_fill;
   input [`DVL_CAUSE_W-1:0] tk_cause;
   input [LINE_W-1:0] tk_line;
+  input tk_ni;
+  input [SLOT_W-1:0] slot_head;
 
   input [NRP-1:0] buf_free;
 
@@ -102,18 +122,33 @@ module dvl_trk_match #(
   output [SLOT_W-1:0] merge_buf;
   output [NRP-1:0] alloc_onehot_buf;
 
+  output ni_pl_read;
+  input [MAP_W-1:0] pl_map;
+  input [1:0] pl_eew;
+  input pl_emap;
+
   output ld_ar_valid;
   input ld_ar_ready;
   output [TRK_W-1:0] ld_ar_id;
   output [LINE_W-1:0] ld_ar_line;
+  output ld_ar_single;
+  output [5:0] ld_ar_ofs;
+  output [2:0] ld_ar_size;
 
   input ld_r_valid;
   input ld_r_ready;
   input [TRK_W-1:0] ld_r_id;
+  input [AXI_DATA_W-1:0] ld_r_data;
+  input ld_r_err;
   output beat_valid;
   output [SLOT_W-1:0] beat_buf;
   output [BEAT_W-1:0] beat_index;
+  output [AXI_DATA_W-1:0] beat_data;
   output beat_last;
+  output [BEATS-1:0] arrive_mask;
+  output [BEATS-1:0] arrive_err;
+  output ni_err_valid;
+  output [5:0] ni_err_ofs;
 
   output busy;
 
@@ -187,6 +222,7 @@ module dvl_trk_match #(
   reg [`DVL_FILL_W-1:0] in_fill_reg;
   reg [`DVL_CAUSE_W-1:0] in_cause_reg;
   reg [LINE_W-1:0] in_line_reg;
+  reg in_ni_reg;
   reg tk_ready_reg;
 
   // m1
@@ -204,6 +240,8 @@ module dvl_trk_match #(
   reg [`DVL_CAUSE_W-1:0] m1_cause_next;
   reg [LINE_W-1:0] m1_line_reg;
   reg [LINE_W-1:0] m1_line_next;
+  reg m1_ni_reg;
+  reg m1_ni_next;
 
   // m2
   reg m2_valid_reg;
@@ -215,6 +253,7 @@ module dvl_trk_match #(
   reg [`DVL_FILL_W-1:0] m2_fill_reg;
   reg [`DVL_CAUSE_W-1:0] m2_cause_reg;
   reg [LINE_W-1:0] m2_line_reg;
+  reg m2_ni_reg;
   reg m2_hit_reg;
   reg [TRK_W-1:0] m2_trk_reg;
 
@@ -241,7 +280,7 @@ module dvl_trk_match #(
   wire m2_written = written(m2_line_reg);
   wire m2_live = (m2_fill_reg == `DVL_FILL_LIVE) && !m2_dead;
   wire hit_valid = m2_hit_reg && trk_valid_reg[m2_trk_reg];
-  wire hit_mergeable = !trk_nomerge_reg[m2_trk_reg] && !nomerge_event && !m2_written;
+  wire hit_mergeable = !trk_nomerge_reg[m2_trk_reg] && !nomerge_event && !m2_written && !m2_ni_reg;
   wire [SLOT_W-1:0] hit_buf = trk_buf_reg[m2_trk_reg*SLOT_W+:SLOT_W];
 
   wire [NTRK-1:0] alloc_onehot = first_trk(~trk_valid_reg);
@@ -251,9 +290,18 @@ module dvl_trk_match #(
   wire [SLOT_W-1:0] alloc_buf = encode_buf(buf_onehot);
   wire buf_free_any = |buf_free;
   wire ar_ready;
+  wire ni_busy;
+  wire ni_ar_valid;
+
+  // A non-idempotent request takes a tracker of its own for its element reads, one at a
+  // time. It waits for the sequencer and for its slot to be the head, which the tlb
+  // already ensures, so that the payload read below never meets a head read.
+  wire m2_fresh = m2_valid_reg && m2_live && !hit_valid && trk_free_any && buf_free_any;
+  wire m2_alloc_line = m2_fresh && !m2_ni_reg && ar_ready && !ni_ar_valid;
+  wire m2_alloc_ni = m2_fresh && m2_ni_reg && !ni_busy && (slot_head == m2_slot_reg);
 
   wire m2_merge = m2_valid_reg && m2_live && hit_valid && hit_mergeable;
-  wire m2_alloc = m2_valid_reg && m2_live && !hit_valid && trk_free_any && buf_free_any && ar_ready;
+  wire m2_alloc = m2_alloc_line || m2_alloc_ni;
   wire m2_other = m2_valid_reg && !m2_live;
   wire m2_done = m2_merge || m2_alloc || m2_other;
   wire m2_take = m1_valid_reg && (!m2_valid_reg || m2_done);
@@ -293,6 +341,7 @@ module dvl_trk_match #(
     m1_fill_next  = m1_fill_reg;
     m1_cause_next = m1_cause_reg;
     m1_line_next  = m1_line_reg;
+    m1_ni_next    = m1_ni_reg;
     if (!m1_valid_reg || m2_take) begin
       if (in_valid_reg) begin
         in_valid_next = 1'b0;
@@ -303,6 +352,7 @@ module dvl_trk_match #(
         m1_fill_next  = in_fill_reg;
         m1_cause_next = in_cause_reg;
         m1_line_next  = in_line_reg;
+        m1_ni_next    = in_ni_reg;
       end else begin
         m1_valid_next = tk_take;
         m1_dead_next  = tk_dead;
@@ -311,6 +361,7 @@ module dvl_trk_match #(
         m1_fill_next  = tk_fill;
         m1_cause_next = tk_cause;
         m1_line_next  = tk_line;
+        m1_ni_next    = tk_ni;
       end
     end else if (tk_take) begin
       in_valid_next = 1'b1;
@@ -351,6 +402,7 @@ module dvl_trk_match #(
     m1_fill_reg  <= m1_fill_next;
     m1_cause_reg <= m1_cause_next;
     m1_line_reg  <= m1_line_next;
+    m1_ni_reg    <= m1_ni_next;
     m2_dead_reg  <= m2_dead_next;
     if (tk_take && !(!m1_valid_reg || m2_take)) begin
       in_age_reg   <= tk_age;
@@ -358,6 +410,7 @@ module dvl_trk_match #(
       in_fill_reg  <= tk_fill;
       in_cause_reg <= tk_cause;
       in_line_reg  <= tk_line;
+      in_ni_reg    <= tk_ni;
     end
     if (m2_take) begin
       m2_age_reg   <= m1_age_reg;
@@ -365,10 +418,72 @@ module dvl_trk_match #(
       m2_fill_reg  <= m1_fill_reg;
       m2_cause_reg <= m1_cause_reg;
       m2_line_reg  <= m1_line_reg;
+      m2_ni_reg    <= m1_ni_reg;
       m2_hit_reg   <= m1_hit;
       m2_trk_reg   <= m1_trk;
     end
   end
+
+  // element sequencer for non-idempotent slots
+  wire [TRK_W-1:0] ni_trk;
+  wire [LINE_W-1:0] ni_ar_line;
+  wire [5:0] ni_ar_ofs;
+  wire [2:0] ni_ar_size;
+  wire ni_r_valid;
+  wire [BEAT_W-1:0] ni_wr_beat;
+  wire [AXI_DATA_W-1:0] ni_wr_data;
+  wire [BEATS-1:0] ni_arrive_mask;
+  wire [BEATS-1:0] ni_arrive_err;
+  wire ni_finish;
+
+  dvl_trk_ni #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_ni (
+      .clk(clk),
+      .rst(rst),
+      .start_valid(m2_alloc_ni),
+      .start_trk(alloc_trk),
+      .start_line(m2_line_reg),
+      .pl_map(pl_map),
+      .pl_eew(pl_eew),
+      .pl_emap(pl_emap),
+      .busy(ni_busy),
+      .trk(ni_trk),
+      .ar_valid(ni_ar_valid),
+      .ar_ready(ar_ready),
+      .ar_line(ni_ar_line),
+      .ar_ofs(ni_ar_ofs),
+      .ar_size(ni_ar_size),
+      .r_valid(ni_r_valid),
+      .r_data(ld_r_data),
+      .r_err(ld_r_err),
+      .wr_beat(ni_wr_beat),
+      .wr_data(ni_wr_data),
+      .arrive_mask(ni_arrive_mask),
+      .arrive_err(ni_arrive_err),
+      .finish(ni_finish),
+      .err_valid(ni_err_valid),
+      .err_ofs(ni_err_ofs)
+  );
+
+  assign ni_pl_read = m2_alloc_ni;
 
   // read requests leave through a skid, and a stalled port cannot change a tracker pick
   wire [AR_W-1:0] ar_data;
@@ -378,22 +493,30 @@ module dvl_trk_match #(
   ) u_ar_skid (
       .clk(clk),
       .rst(rst),
-      .s_valid(m2_alloc),
+      .s_valid(m2_alloc_line || ni_ar_valid),
       .s_ready(ar_ready),
-      .s_data({alloc_trk, m2_line_reg}),
+      .s_data(ni_ar_valid ? {1'b1, ni_ar_size, ni_ar_ofs, ni_trk, ni_ar_line} :
+                            {1'b0, SIZE_PORT, 6'd0, alloc_trk, m2_line_reg}),
       .m_valid(ld_ar_valid),
       .m_ready(ld_ar_ready),
       .m_data(ar_data)
   );
 
-  assign ld_ar_id   = ar_data[AR_W-1:LINE_W];
-  assign ld_ar_line = ar_data[LINE_W-1:0];
+  assign {ld_ar_single, ld_ar_size, ld_ar_ofs, ld_ar_id, ld_ar_line} = ar_data;
 
-  // read beats: the tracker gives the buffer and the beat
-  assign beat_valid = ld_r_valid && ld_r_ready;
-  assign beat_buf   = trk_buf_reg[ld_r_id*SLOT_W+:SLOT_W];
-  assign beat_index = trk_beats_reg[ld_r_id*BEAT_W+:BEAT_W];
-  assign beat_last  = (beat_index == BEAT_END);
+  // read beats: the tracker gives the buffer and the beat, the sequencer those of an element
+  wire r_take = ld_r_valid && ld_r_ready;
+  wire [BEAT_W-1:0] line_beat = trk_beats_reg[ld_r_id*BEAT_W+:BEAT_W];
+  wire line_last = (line_beat == BEAT_END);
+
+  assign ni_r_valid = r_take && ni_busy && (ld_r_id == ni_trk);
+  assign beat_valid = r_take;
+  assign beat_buf = trk_buf_reg[ld_r_id*SLOT_W+:SLOT_W];
+  assign beat_index = ni_r_valid ? ni_wr_beat : line_beat;
+  assign beat_data = ni_r_valid ? ni_wr_data : ld_r_data;
+  assign beat_last = ni_r_valid ? ni_finish : line_last;
+  assign arrive_mask = ni_r_valid ? ni_arrive_mask : ({{(BEATS - 1) {1'b0}}, 1'b1} << line_beat);
+  assign arrive_err = ni_r_valid ? ni_arrive_err : {BEATS{ld_r_err}};
 
   // table writes: allocation, no-merge marking, beat count and free on the last beat
   genvar g;
@@ -417,7 +540,7 @@ module dvl_trk_match #(
       // a tracker taken in the cycle of a no-merge event or of a write to its line counts as in flight at it
       always @(posedge clk) begin
         if (alloc_here) begin
-          trk_nomerge_reg[g] <= nomerge_event || m2_written;
+          trk_nomerge_reg[g] <= nomerge_event || m2_written || m2_ni_reg;
           trk_line_reg[g*LINE_W+:LINE_W] <= m2_line_reg;
           trk_buf_reg[g*SLOT_W+:SLOT_W] <= alloc_buf;
           trk_beats_reg[g*BEAT_W+:BEAT_W] <= {BEAT_W{1'b0}};

@@ -33,6 +33,10 @@ module dvl_tlb_checker #(
     input [     SLOT_W-1:0] tk_slot,
     input [`DVL_FILL_W-1:0] tk_fill,
     input [     LINE_W-1:0] tk_line,
+    input                   tk_ni,
+    input [     SLOT_W-1:0] slot_head,
+    input                   s_commit_valid,
+    input [      AGE_W-1:0] s_commit_age,
 
     input        streq_valid,
     input        streq_ready,
@@ -92,6 +96,25 @@ module dvl_tlb_checker #(
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // commit point, kept apart from the design
+  reg committed_any;
+  reg [AGE_W-1:0] committed_age;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      committed_any <= 1'b0;
+    end else if (s_commit_valid) begin
+      committed_any <= 1'b1;
+      committed_age <= s_commit_age;
+    end
+  end
+
+  wire [AGE_W-1:0] tk_past_commit = tk_age - committed_age;
+
+  // a non-idempotent request leaves only from the head slot of a committed op
+  a_ni_head_committed: assert property (tk_valid && tk_fill == `DVL_FILL_LIVE && tk_ni |-> tk_slot == slot_head
+      && committed_any && (tk_past_commit == '0 || tk_past_commit[AGE_W-1]));
 
   // handshake stability
   a_ldreq_hold: assert property (ldreq_valid && !ldreq_ready && !s_flush_valid && !cancel_valid |=> ldreq_valid
@@ -226,6 +249,10 @@ bind dvl_tlb dvl_tlb_checker #(
     .tk_slot(tk_slot),
     .tk_fill(tk_fill),
     .tk_line(tk_line),
+    .tk_ni(tk_ni),
+    .slot_head(slot_head),
+    .s_commit_valid(s_commit_valid),
+    .s_commit_age(s_commit_age),
     .streq_valid(streq_valid),
     .streq_ready(streq_ready),
     .streq_vaddr(streq_vaddr),

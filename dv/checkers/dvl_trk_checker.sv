@@ -77,7 +77,9 @@ module dvl_trk_checker #(
     beat_valid,
     beat_buf,
     beat_last,
-    buf_busy_reg
+    buf_busy_reg,
+    head_pl_rd_en,
+    ni_pl_read
 );
 
   `include "dvl_params.vh"
@@ -142,6 +144,12 @@ module dvl_trk_checker #(
   input [SLOT_W-1:0] beat_buf;
   input beat_last;
   input [NRP-1:0] buf_busy_reg;
+  input head_pl_rd_en;
+  input ni_pl_read;
+
+  // the sequencer takes the payload port only while the head is waiting on its slot
+  pl_port_shared: assert property (@(posedge clk) disable iff (rst)
+      !(head_pl_rd_en && ni_pl_read));
 
   // handshake stability, where a flush or cancellation may turn a held request dead
   tk_stable: assert property (@(posedge clk) disable iff (rst)
@@ -160,11 +168,34 @@ module dvl_trk_checker #(
       wb_data, wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map, wb_pl_count, wb_pl_vline}));
 
   // read beats
+  // element reads of non-idempotent slots, at most one outstanding
+  reg single_out;
+  reg [TRK_W-1:0] single_id;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      single_out <= 1'b0;
+    end else if (ld_ar_valid && ld_ar_ready && ld_ar_single) begin
+      single_out <= 1'b1;
+      single_id  <= ld_ar_id;
+    end else if (ld_r_valid && ld_r_ready && single_out && ld_r_id == single_id) begin
+      single_out <= 1'b0;
+    end
+  end
+
+  wire r_single = single_out && ld_r_id == single_id;
+
+  one_single: assert property (@(posedge clk) disable iff (rst)
+      ld_ar_valid && ld_ar_single |-> !single_out);
+
+  single_one_beat: assert property (@(posedge clk) disable iff (rst)
+      ld_r_valid && r_single |-> ld_r_last);
+
   r_last_agrees: assert property (@(posedge clk) disable iff (rst)
-      beat_valid |-> beat_last == ld_r_last);
+      beat_valid && !r_single |-> beat_last == ld_r_last);
 
   ar_line: assert property (@(posedge clk) disable iff (rst)
-      ld_ar_valid |-> !ld_ar_single && ld_ar_addr[5:0] == 6'd0);
+      ld_ar_valid && !ld_ar_single |-> ld_ar_addr[5:0] == 6'd0);
 
   // the issue pointer lies between head and tail
   ring_bound: assert property (@(posedge clk) disable iff (rst)
@@ -242,6 +273,8 @@ module dvl_trk_match_checker #(
     input [LINE_W-1:0] st_wdone_line,
     input st_wdone_two,
     input m2_valid_reg,
+    input m2_ni_reg,
+    input m2_alloc_ni,
     input [LINE_W-1:0] m2_line_reg,
     input [TRK_W-1:0] m2_trk_reg,
     input m2_merge,
@@ -278,6 +311,17 @@ module dvl_trk_match_checker #(
 
   no_merge_onto_stale: assert property (@(posedge clk) disable iff (rst)
       m2_merge |-> m2_valid_reg && !stale[m2_trk_reg] && !nomerge_event && !store_wrote(m2_line_reg));
+
+  // non-idempotent requests never merge and are never merged onto
+  reg [NTRK-1:0] ni_trk;
+
+  always @(posedge clk) begin
+    if (rst) ni_trk <= '0;
+    else if (m2_alloc) ni_trk[alloc_trk] <= m2_alloc_ni;
+  end
+
+  no_merge_ni: assert property (@(posedge clk) disable iff (rst)
+      m2_merge |-> !m2_ni_reg && !ni_trk[m2_trk_reg]);
 
   // no two valid trackers hold one line
   always @(posedge clk) begin

@@ -34,6 +34,7 @@ module tb_tlb #(
   logic [AGE_W-1:0] s_flush_age = 0;
   logic s_commit_valid = 0;
   logic [AGE_W-1:0] s_commit_age = 0;
+  logic [SLOT_W-1:0] slot_head = 0;
   logic cancel_valid = 0;
   logic [AGE_W-1:0] cancel_age = 0;
   logic ldreq_valid = 0;
@@ -301,6 +302,12 @@ module tb_tlb #(
   load_t ld_todo[$];
   load_t ld_open[int];
   bit slot_used[int];
+  // slots in the order their requests were taken; the head is the first not yet answered
+  int sent_order[$];
+  bit commit_seen = 0;
+  bit [AGE_W-1:0] commit_age_model = 0;
+  int ni_seen = 0;
+  bit commit_hold = 0;
   int loads_done = 0;
   int dead_seen = 0;
   int park_sig_seen = 0;
@@ -407,6 +414,7 @@ module tb_tlb #(
         if (l.kind != `DVL_REQ_PREFETCH) begin
           l.sent = cycle;
           ld_open[int'(ldreq_slot)] = l;
+          sent_order.push_back(int'(ldreq_slot));
         end else begin
           slot_used.delete(int'(ldreq_slot));
         end
@@ -462,6 +470,13 @@ module tb_tlb #(
         end else begin
           automatic load_t l = ld_open[s];
           automatic bit killed = (l.kill_cycle >= 0) && (l.kill_cycle < cycle);
+          if (tk_fill == `DVL_FILL_LIVE && tk_ni) begin
+            ni_seen++;
+            if (sent_order.size() == 0 || sent_order[0] != s)
+              fail($sformatf("slot %0d non-idempotent request out before its slot is the head", s));
+            if (!commit_seen || age_younger(l.age, commit_age_model))
+              fail($sformatf("slot %0d non-idempotent request out before its op is committed", s));
+          end
           if (tk_age != l.age) fail($sformatf("slot %0d age %0d, expected %0d", s, tk_age, l.age));
           if (killed) begin
             if (tk_fill != `DVL_FILL_DEAD) fail($sformatf("slot %0d killed at %0d but fill %0d", s, l.kill_cycle, tk_fill));
@@ -494,6 +509,10 @@ module tb_tlb #(
           end
           ld_open.delete(s);
           slot_used.delete(s);
+          foreach (sent_order[i]) if (sent_order[i] == s) begin
+            sent_order.delete(i);
+            break;
+          end
           loads_done++;
         end
       end
@@ -501,6 +520,28 @@ module tb_tlb #(
       sq_valid_prev <= sq_sig_valid;
     end else begin
       tk_new <= 1;
+    end
+  end
+
+  // head slot and commit, as trk and the issue logic give them: the op of the head slot is
+  // committed at random, and commit ages never move backwards
+  always @(posedge clk) begin
+    if (rst) begin
+      s_commit_valid <= 0;
+      commit_seen = 0;
+      sent_order.delete();
+    end else begin
+      if (sent_order.size() != 0) slot_head <= SLOT_W'(sent_order[0]);
+      s_commit_valid <= 0;
+      if (sent_order.size() != 0 && !commit_hold && $urandom_range(0, 3) == 0) begin
+        automatic bit [AGE_W-1:0] age = ld_open[sent_order[0]].age;
+        if (!commit_seen || age_younger(age, commit_age_model)) begin
+          s_commit_valid <= 1;
+          s_commit_age <= age;
+          commit_seen = 1;
+          commit_age_model = age;
+        end
+      end
     end
   end
 
@@ -732,6 +773,7 @@ module tb_tlb #(
 
   // flush every op younger than age; the killed requests become dead or vanish
   task automatic flush(bit [AGE_W-1:0] age);
+    if (commit_seen && age_younger(commit_age_model, age)) age = commit_age_model;
     @(posedge clk);
     s_flush_valid <= 1;
     s_flush_age <= age;
@@ -868,6 +910,7 @@ module tb_tlb #(
       step($urandom_range(0, 2));
       if (random_flush > 0 && $urandom_range(0, 999) < random_flush) begin
         bit [AGE_W-1:0] f = next_age - AGE_W'($urandom_range(0, 6));
+        if (commit_seen && age_younger(commit_age_model, f)) f = commit_age_model;
         flush(f);
         next_age = f;
       end
@@ -1068,6 +1111,44 @@ module tb_tlb #(
     end
   endtask
 
+  // A non-idempotent request waits for its slot to be the head and its op to be committed:
+  // element 1 hits a non-idempotent page while element 0 waits for a walk, then a lone
+  // request waits for a commit that is held back.
+  task automatic ni_cases();
+    u64 vpn = 64'h6789_0;
+    bit [AGE_W-1:0] age;
+    int seen_before;
+    $display("[tb] non-idempotent loads");
+    table4k[vpn] = make_pte(64'hd00, 1, 1, 0, 0, 0, 1, 1);
+    table4k[vpn+1] = make_pte(64'hd01, 1, 1, 0, 0, 0, 1, 1);
+    set_region(7, 1, 1, 0, 0, 12, u64'(64'hd01) << 12);
+    expect_load((vpn + 1) << 12, new_age());
+    wait_quiet();
+
+    walker_hold = 1;
+    age = new_age();
+    void'(push_load(age, `DVL_REQ_LINE, vpn << 12));
+    // element 1 enters with its op already committed
+    while (!commit_seen || age_younger(age, commit_age_model)) step();
+    void'(push_load(age, `DVL_REQ_LINE, ((vpn + 1) << 12) | 64'h40));
+    seen_before = ni_seen;
+    step(60);
+    if (ni_seen != seen_before) fail("element 1 read its non-idempotent line while element 0 waited for a walk");
+    walker_hold = 0;
+    wait_quiet();
+    if (ni_seen == seen_before) fail("element 1 never went out");
+
+    commit_hold = 1;
+    seen_before = ni_seen;
+    void'(push_load(new_age(), `DVL_REQ_LINE, ((vpn + 1) << 12) | 64'h80));
+    step(60);
+    if (ni_seen != seen_before) fail("non-idempotent request went out before its op was committed");
+    commit_hold = 0;
+    wait_quiet();
+    if (ni_seen == seen_before) fail("committed non-idempotent request never went out");
+    set_region(7, 0, 0, 0, 0, 12, 0);
+  endtask
+
   task automatic attribute_cases();
     $display("[tb] attribute regions");
     // a region inside a superpage splits it
@@ -1187,6 +1268,7 @@ module tb_tlb #(
     step(2);
     sfence_cases();
     park_cases();
+    ni_cases();
     attribute_cases();
 
     $display("[tb] table write during traffic");
@@ -1207,6 +1289,8 @@ module tb_tlb #(
              checks, loads_done, stores_done, walks_done, dead_seen, flushes, multi_flushes);
     if (checks < 1000) fail("too few checks");
     if (dead_seen == 0) fail("no dead fill seen");
+    $display("[tb] %0d non-idempotent requests", ni_seen);
+    if (ni_seen == 0) fail("no non-idempotent request seen");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

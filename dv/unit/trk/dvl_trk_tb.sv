@@ -43,6 +43,9 @@ module dvl_trk_tb #(
   logic                    slot_alloc_valid;
   logic                    slot_alloc_ready;
   logic [      SLOT_W-1:0] slot_tail;
+  logic [      SLOT_W-1:0] slot_head;
+  logic [             1:0] slot_pl_eew;
+  logic                    slot_pl_emap;
   logic                    slot_pl_last;
   logic [  `DVL_REQ_W-1:0] slot_pl_kind;
   logic [        VL_W-1:0] slot_pl_elem;
@@ -123,6 +126,7 @@ module dvl_trk_tb #(
       .slot_alloc_valid(slot_alloc_valid),
       .slot_alloc_ready(slot_alloc_ready),
       .slot_tail(slot_tail),
+      .slot_head(slot_head),
       .slot_pl_last(slot_pl_last),
       .slot_pl_kind(slot_pl_kind),
       .slot_pl_elem(slot_pl_elem),
@@ -131,6 +135,8 @@ module dvl_trk_tb #(
       .slot_pl_beats(slot_pl_beats),
       .slot_pl_count(slot_pl_count),
       .slot_pl_vline(slot_pl_vline),
+      .slot_pl_eew(slot_pl_eew),
+      .slot_pl_emap(slot_pl_emap),
       .tk_valid(tk_valid),
       .tk_ready(tk_ready),
       .tk_age(tk_age),
@@ -190,6 +196,13 @@ module dvl_trk_tb #(
     logic [`DVL_FILL_W-1:0] tk_fill_sent;
     int items;
     int serial;
+    // non-idempotent slots: element offsets in element order, the read of each, the first error
+    bit ni;
+    int eew;
+    bit emap;
+    int elem_ofs[$];
+    int elem_serial[$];
+    int err_elem;
   } slot_rec_t;
 
   typedef struct {
@@ -210,6 +223,8 @@ module dvl_trk_tb #(
     int sent;
     bit done;
     longint last_time;
+    bit single;
+    int beat0;
   } read_rec_t;
 
   typedef struct {
@@ -217,6 +232,7 @@ module dvl_trk_tb #(
     logic [`DVL_FILL_W-1:0] fill;
     bit new_op;
     int map_kind;
+    bit ni;
   } dir_rec_t;
 
   // a flush or cancellation covers every line, a store write one or two
@@ -259,6 +275,7 @@ module dvl_trk_tb #(
   int tk_seq_held;
   bit r_held;
   int r_serial_held;
+  int tk_pick;
 
   // knobs set by the phases
   bit gen_random = 0;
@@ -275,6 +292,11 @@ module dvl_trk_tb #(
   int tk_pct = 90;
   bit r_in_order = 0;
   int r_hold_serial = -1;
+  bit ni_repeat = 0;
+  int ni_reads = 0;
+  int ni_errors = 0;
+  int ni_slots_done = 0;
+  int ni_q[$];
   int wb_items = 0;
   longint wb_first = -1;
   longint wb_last = -1;
@@ -323,6 +345,66 @@ module dvl_trk_tb #(
     return mask;
   endfunction
 
+  function automatic int beat_of(int ofs);
+    return ofs / BEAT_BYTES;
+  endfunction
+
+  // bytes the elements of a non-idempotent slot cover
+  function automatic logic [MAP_W-1:0] ni_bytes(slot_rec_t s);
+    logic [MAP_W-1:0] bytes = '0;
+    foreach (s.elem_ofs[e]) for (int b = 0; b < (1 << s.eew); b++) bytes[s.elem_ofs[e] + b] = 1'b1;
+    return bytes;
+  endfunction
+
+  // A non-idempotent slot: a byte mask of aligned elements, or run entries of valid bits over
+  // aligned offsets in non-decreasing order, repeated only when asked for.
+  function automatic slot_rec_t make_ni(slot_rec_t base, bit repeat_offsets);
+    slot_rec_t s;
+    int size;
+    s = base;
+    s.ni = 1;
+    s.eew = $urandom_range(0, 3);
+    s.emap = $urandom_range(0, 1);
+    s.elem_ofs.delete();
+    s.elem_serial.delete();
+    s.err_elem = -1;
+    size = 1 << s.eew;
+    s.map = '0;
+    if (!s.emap) begin
+      for (int o = 0; o < 64; o += size) if ($urandom_range(0, 3) == 0) s.elem_ofs.push_back(o);
+      if (s.elem_ofs.size() == 0) s.elem_ofs.push_back(size * $urandom_range(0, 64 / size - 1));
+      foreach (s.elem_ofs[e]) for (int b = 0; b < size; b++) s.map[s.elem_ofs[e] + b] = 1'b1;
+    end else begin
+      int ofs[$];
+      int n;
+      n = $urandom_range(1, RUN_MAX);
+      for (int i = 0; i < n; i++) begin
+        if (repeat_offsets && i > 0 && $urandom_range(0, 2) == 0) ofs.push_back(ofs[i-1]);
+        else ofs.push_back(size * $urandom_range(0, 64 / size - 1));
+      end
+      ofs.sort();
+      if (!repeat_offsets) begin
+        int uniq[$];
+        foreach (ofs[i]) if (i == 0 || ofs[i] != ofs[i-1]) uniq.push_back(ofs[i]);
+        ofs = uniq;
+      end
+      // masked-off entries sit between the valid ones
+      begin
+        int entry = 0;
+        foreach (ofs[i]) begin
+          if (entry < RUN_MAX - (ofs.size() - i) && $urandom_range(0, 3) == 0) begin
+            s.map[entry*7+:7] = {1'b0, 6'($urandom)};
+            entry++;
+          end
+          s.map[entry*7+:7] = {1'b1, 6'(ofs[i])};
+          s.elem_ofs.push_back(ofs[i]);
+          entry++;
+        end
+      end
+    end
+    return s;
+  endfunction
+
   function automatic logic [MAP_W-1:0] random_map();
     logic [MAP_W-1:0] map;
     int lo;
@@ -355,6 +437,7 @@ module dvl_trk_tb #(
     ops.delete();
     reads.delete();
     pending_tk.delete();
+    ni_q.delete();
     nomerge_events.delete();
     for (int t = 0; t < NTRK; t++) id_serial[t] = -1;
     seq_alloc = 0;
@@ -382,6 +465,8 @@ module dvl_trk_tb #(
     slot_pl_beats <= '0;
     slot_pl_count <= '0;
     slot_pl_vline <= '0;
+    slot_pl_eew <= '0;
+    slot_pl_emap <= 1'b0;
     tk_valid <= 1'b0;
     tk_age <= '0;
     tk_slot <= '0;
@@ -417,6 +502,52 @@ module dvl_trk_tb #(
       end
     end
     if (op_slots_left > 0 && ops[op_cur].killed) op_slots_left = 0;
+  endtask
+
+  // Items of a non-idempotent slot: each element below the first error holds the data of its
+  // own read, the beat of the error and every later beat carry the error bit, and the error
+  // offset names the failing element.
+  task automatic check_ni_item(slot_rec_t s);
+    int list[$];
+    int k;
+    int beat;
+    int err_beat;
+    logic [AXI_DATA_W-1:0] expect_data;
+    active_beats(ni_bytes(s), list);
+    k = s.items;
+    if (k >= list.size()) begin
+      fail($sformatf("slot %0d: more items than active beats", seq_head));
+      return;
+    end
+    beat = list[k];
+    if (int'(wb_beat) != beat) fail($sformatf("slot %0d item %0d beat %0d, expected %0d", seq_head, k, wb_beat, beat));
+    if (wb_beat_last !== (k == list.size() - 1)) fail($sformatf("slot %0d item %0d beat_last %0d", seq_head, k, wb_beat_last));
+    err_beat = (s.err_elem >= 0) ? beat_of(s.elem_ofs[s.err_elem]) : BEATS;
+    if (wb_err !== (beat >= err_beat)) fail($sformatf("slot %0d beat %0d error bit %0d, first error in beat %0d", seq_head, beat, wb_err, err_beat));
+    if (beat == err_beat && int'(wb_err_ofs) != s.elem_ofs[s.err_elem])
+      fail($sformatf("slot %0d error offset %0d, expected %0d", seq_head, wb_err_ofs, s.elem_ofs[s.err_elem]));
+    foreach (s.elem_ofs[e]) begin
+      if (beat_of(s.elem_ofs[e]) != beat || (s.err_elem >= 0 && e >= s.err_elem)) continue;
+      if (e >= s.elem_serial.size()) begin
+        fail($sformatf("slot %0d element %0d written back but never read", seq_head, e));
+        continue;
+      end
+      expect_data = beat_data(s.elem_serial[e], beat, s.line);
+      for (int b = 0; b < (1 << s.eew); b++) begin
+        int lane;
+        lane = (s.elem_ofs[e] % BEAT_BYTES) + b;
+        if (wb_data[lane*8+:8] !== expect_data[lane*8+:8])
+          fail($sformatf("slot %0d element %0d at offset %0d: byte %0d is not from its own read", seq_head, e,
+                         s.elem_ofs[e], b));
+      end
+    end
+    if (s.err_elem >= 0 && s.elem_serial.size() != s.err_elem + 1)
+      fail($sformatf("slot %0d: %0d elements read past the error", seq_head, s.elem_serial.size() - s.err_elem - 1));
+    slots[seq_head].items = k + 1;
+    if (wb_beat_last) begin
+      ni_slots_done++;
+      seq_head++;
+    end
   endtask
 
   // write-back item check
@@ -467,6 +598,11 @@ module dvl_trk_tb #(
       return;
     end
 
+    if (s.ni) begin
+      check_ni_item(s);
+      return;
+    end
+
     active_beats(s.map, list);
     k = s.items;
     if (k >= list.size()) begin
@@ -480,6 +616,8 @@ module dvl_trk_tb #(
     beat = int'(wb_data[39:32]);
     if (!reads.exists(serial)) begin
       fail($sformatf("slot %0d data from no read (serial %0d)", seq_head, serial));
+    end else if (reads[serial].single) begin
+      fail($sformatf("slot %0d took data of an element read (serial %0d)", seq_head, serial));
     end else begin
       expect_data = beat_data(serial, list[k], reads[serial].line);
       if (wb_data !== expect_data || beat != list[k]) fail($sformatf("slot %0d beat %0d data corrupt", seq_head, list[k]));
@@ -526,7 +664,6 @@ module dvl_trk_tb #(
       if (idle) begin
         for (int t = 0; t < NTRK; t++) if (id_serial[t] >= 0) fail("idle with a read outstanding");
       end
-      if (ld_ar_valid && ld_ar_single) fail("line read with ld_ar_single");
 
       // allocation handshake
       if (slot_alloc_valid && slot_alloc_ready) begin
@@ -542,6 +679,10 @@ module dvl_trk_tb #(
         slots[tk_seq_held].tk_sent = 1;
         slots[tk_seq_held].tk_time = cyc;
         slots[tk_seq_held].tk_fill_sent = tk_fill;
+        if (tk_ni) begin
+          if (tk_seq_held != seq_head) fail($sformatf("test bug: slot %0d sent non-idempotent off the head", tk_seq_held));
+          if (tk_fill == `DVL_FILL_LIVE) ni_q.push_back(tk_seq_held);
+        end
         tk_held = 0;
         last_progress = cyc;
       end
@@ -549,8 +690,32 @@ module dvl_trk_tb #(
       // read request
       if (ld_ar_valid && ld_ar_ready) begin
         int id;
+        int beat0;
         id = int'(ld_ar_id);
-        if (ld_ar_addr[5:0] != 0) fail("line read address not line aligned");
+        beat0 = 0;
+        if (ld_ar_single) begin
+          // element reads: the next element of the oldest non-idempotent slot, one at a time
+          for (int t = 0; t < NTRK; t++)
+            if (id_serial[t] >= 0 && reads[id_serial[t]].single) fail("second element read outstanding");
+          if (ni_q.size() == 0) begin
+            fail("element read with no non-idempotent slot in flight");
+          end else begin
+            int e;
+            e = slots[ni_q[0]].elem_serial.size();
+            if (e >= slots[ni_q[0]].elem_ofs.size()) begin
+              fail($sformatf("slot %0d: element read past its last element", ni_q[0]));
+            end else if (ld_ar_addr !== {slots[ni_q[0]].line, 6'(slots[ni_q[0]].elem_ofs[e])}
+                         || int'(ld_ar_size) != slots[ni_q[0]].eew) begin
+              fail($sformatf("slot %0d element %0d: read of %h size %0d, expected offset %0d size %0d", ni_q[0], e,
+                             ld_ar_addr, ld_ar_size, slots[ni_q[0]].elem_ofs[e], slots[ni_q[0]].eew));
+            end
+            slots[ni_q[0]].elem_serial.push_back(serial_next);
+            beat0 = beat_of(int'(ld_ar_addr[5:0]));
+          end
+          ni_reads++;
+        end else if (ld_ar_addr[5:0] != 0) begin
+          fail("line read address not line aligned");
+        end
         if (id_serial[id] >= 0) fail($sformatf("read id %0d reused while outstanding", id));
         for (int t = 0; t < NTRK; t++) begin
           if (id_serial[t] >= 0 && reads[id_serial[t]].line == ld_ar_addr[PA_W-1:6])
@@ -559,7 +724,7 @@ module dvl_trk_tb #(
         reads[serial_next] = '{line: ld_ar_addr[PA_W-1:6], id: id, ar_time: cyc,
                                ready_time: cyc + longint'($urandom_range(lat_min, lat_max)),
                                arrive_time: '{default: -1}, err: '{default: 0}, sent: 0, done: 0,
-                               last_time: -1};
+                               last_time: -1, single: ld_ar_single, beat0: beat0};
         for (int b = 0; b < BEATS; b++) reads[serial_next].err[b] = ($urandom_range(0, 999) < err_per_mille);
         id_serial[id] = serial_next;
         if (ar_count_line.exists(ld_ar_addr[PA_W-1:6])) ar_count_line[ld_ar_addr[PA_W-1:6]]++;
@@ -572,13 +737,23 @@ module dvl_trk_tb #(
       // read beat
       if (ld_r_valid && ld_r_ready) begin
         int b;
-        b = reads[r_serial_held].sent;
+        b = reads[r_serial_held].beat0 + reads[r_serial_held].sent;
         reads[r_serial_held].arrive_time[b] = cyc;
-        reads[r_serial_held].sent = b + 1;
-        if (b + 1 == BEATS) begin
+        reads[r_serial_held].sent++;
+        if (reads[r_serial_held].sent == (reads[r_serial_held].single ? 1 : BEATS)) begin
           reads[r_serial_held].done = 1;
           reads[r_serial_held].last_time = cyc;
           id_serial[reads[r_serial_held].id] = -1;
+        end
+        // the slot stops at its first error or after its last element
+        if (reads[r_serial_held].single && ni_q.size() != 0) begin
+          int e;
+          e = slots[ni_q[0]].elem_serial.size() - 1;
+          if (reads[r_serial_held].err[b]) begin
+            slots[ni_q[0]].err_elem = e;
+            ni_errors++;
+          end
+          if (reads[r_serial_held].err[b] || e + 1 == slots[ni_q[0]].elem_ofs.size()) void'(ni_q.pop_front());
         end
         r_held = 0;
         last_progress = cyc;
@@ -658,11 +833,32 @@ module dvl_trk_tb #(
             op_next++;
             ops[op_cur] = '{age: AGE_W'(op_cur), killed: 0, kill_time: 0, flushed: 0, flush_time: 0};
           end
-          slots[seq_alloc] = '{op: op_cur, age: ops[op_cur].age, last: 1'b1, kind: `DVL_REQ_LINE,
-                               elem: VL_W'($urandom), ofs: 6'($urandom), map: (d.map_kind == 1) ? '1 : (d.map_kind == 2) ? MAP_W'((65'd1 << BEAT_BYTES) - 1) : random_map(),
-                               count: COUNT_W'($urandom), vline: 58'({$urandom, $urandom}),
-                               fill: d.fill, cause: `DVL_CAUSE_LD_PAGE, line: d.line, tk_sent: 0,
-                               tk_time: 0, tk_fill_sent: 0, items: 0, serial: -1};
+          begin
+            slot_rec_t n;
+            n.op = op_cur;
+            n.age = ops[op_cur].age;
+            n.last = 1'b1;
+            n.kind = `DVL_REQ_LINE;
+            n.elem = VL_W'($urandom);
+            n.ofs = 6'($urandom);
+            n.map = (d.map_kind == 1) ? '1 : (d.map_kind == 2) ? MAP_W'((65'd1 << BEAT_BYTES) - 1) : random_map();
+            n.count = COUNT_W'($urandom);
+            n.vline = 58'({$urandom, $urandom});
+            n.fill = d.fill;
+            n.cause = `DVL_CAUSE_LD_PAGE;
+            n.line = d.line;
+            n.tk_sent = 0;
+            n.tk_time = 0;
+            n.tk_fill_sent = 0;
+            n.items = 0;
+            n.serial = -1;
+            n.ni = 0;
+            n.eew = 0;
+            n.emap = 0;
+            n.err_elem = -1;
+            slots[seq_alloc] = n;
+          end
+          if (d.ni) slots[seq_alloc] = make_ni(slots[seq_alloc], ni_repeat);
           alloc_seq_held = seq_alloc;
           alloc_held = 1;
         end else if (op_slots_left > 0 && $urandom_range(0, 7) != 0) begin
@@ -694,6 +890,10 @@ module dvl_trk_tb #(
           s.tk_fill_sent = 0;
           s.items = 0;
           s.serial = -1;
+          s.ni = 0;
+          s.eew = 0;
+          s.emap = 0;
+          s.err_elem = -1;
           slots[seq_alloc] = s;
           alloc_seq_held = seq_alloc;
           alloc_held = 1;
@@ -708,7 +908,9 @@ module dvl_trk_tb #(
           slot_pl_elem <= s.elem;
           slot_pl_ofs <= s.ofs;
           slot_pl_map <= s.map;
-          slot_pl_beats <= beat_mask(s.map);
+          slot_pl_beats <= beat_mask(s.ni ? ni_bytes(s) : s.map);
+          slot_pl_eew <= 2'(s.eew);
+          slot_pl_emap <= s.emap;
           slot_pl_count <= s.count;
           slot_pl_vline <= s.vline;
         end
@@ -719,12 +921,19 @@ module dvl_trk_tb #(
         if (ops[slots[tk_seq_held].op].killed) tk_fill <= `DVL_FILL_DEAD;
       end else begin
         tk_valid <= 1'b0;
+        tk_pick = -1;
         if (pending_tk.size() != 0 && $urandom_range(0, 99) < tk_pct) begin
-          int pick;
+          tk_pick = tk_in_order ? 0 : $urandom_range(0, pending_tk.size() < 8 ? pending_tk.size() - 1 : 7);
+          // as the tlb does, a non-idempotent request goes only from the head slot
+          if (slots[pending_tk[tk_pick]].ni && pending_tk[tk_pick] != seq_head) begin
+            tk_pick = -1;
+            foreach (pending_tk[i]) if (pending_tk[i] == seq_head) tk_pick = i;
+          end
+        end
+        if (tk_pick >= 0) begin
           slot_rec_t s;
-          pick = tk_in_order ? 0 : $urandom_range(0, pending_tk.size() < 8 ? pending_tk.size() - 1 : 7);
-          tk_seq_held = pending_tk[pick];
-          pending_tk.delete(pick);
+          tk_seq_held = pending_tk[tk_pick];
+          pending_tk.delete(tk_pick);
           tk_held = 1;
           s = slots[tk_seq_held];
           tk_valid <= 1'b1;
@@ -733,7 +942,7 @@ module dvl_trk_tb #(
           tk_fill <= ops[s.op].killed ? `DVL_FILL_DEAD : s.fill;
           tk_cause <= (s.fill == `DVL_FILL_FAULT) ? s.cause : '0;
           tk_line <= s.line;
-          tk_ni <= 1'b0;
+          tk_ni <= s.ni;
         end
       end
 
@@ -757,13 +966,13 @@ module dvl_trk_tb #(
               foreach (ids[i]) if (id_serial[ids[i]] < id_serial[t]) t = ids[i];
             end
             r_serial_held = id_serial[t];
-            b = reads[r_serial_held].sent;
+            b = reads[r_serial_held].beat0 + reads[r_serial_held].sent;
             r_held = 1;
             ld_r_valid <= 1'b1;
             ld_r_id <= TRK_W'(t);
             ld_r_data <= beat_data(r_serial_held, b, reads[r_serial_held].line);
             ld_r_err <= reads[r_serial_held].err[b];
-            ld_r_last <= (b == BEATS - 1);
+            ld_r_last <= reads[r_serial_held].single || (b == BEATS - 1);
           end
         end
       end
@@ -805,7 +1014,7 @@ module dvl_trk_tb #(
   endtask
 
   task automatic push_dir(logic [LINE_W-1:0] line, bit new_op);
-    dir_q.push_back('{line: line, fill: `DVL_FILL_LIVE, new_op: new_op, map_kind: 0});
+    dir_q.push_back('{line: line, fill: `DVL_FILL_LIVE, new_op: new_op, map_kind: 0, ni: 0});
   endtask
 
   task automatic wait_tk_done();
@@ -928,7 +1137,7 @@ module dvl_trk_tb #(
     knobs_fast();
     first = seq_alloc;
     r_hold_serial = serial_next;
-    dir_q.push_back('{line: LINE_W'(32'h9000), fill: `DVL_FILL_LIVE, new_op: 1, map_kind: 2});
+    dir_q.push_back('{line: LINE_W'(32'h9000), fill: `DVL_FILL_LIVE, new_op: 1, map_kind: 2, ni: 0});
     while (seq_head != first + 1) @(posedge clk);
     wb_ready_pct = 0;
     for (int i = 0; i < NRP - 1; i++) push_dir(LINE_W'(32'h9100 + i), 1);
@@ -947,6 +1156,31 @@ module dvl_trk_tb #(
     wb_ready_pct = 100;
     drain("no-buffer");
     if (!ar_count_line.exists(line_z)) fail("no-buffer phase: held request never read");
+  endtask
+
+  // non-idempotent slots among line slots, on few lines, with element read errors
+  task automatic phase_ni(bit repeat_offsets);
+    phase_id++;
+    @(posedge clk);
+    knobs_fast();
+    tk_in_order = 0;
+    tk_pct = 90;
+    wb_ready_pct = 80;
+    ar_ready_pct = 70;
+    r_pct = 70;
+    lat_min = 1;
+    lat_max = 40;
+    err_per_mille = 60;
+    ni_repeat = repeat_offsets;
+    for (int i = 0; i < 400; i++) begin
+      logic [LINE_W-1:0] line;
+      line = ($urandom_range(0, 4) == 0) ? LINE_W'({$urandom, $urandom}) : pool[$urandom_range(0, NPOOL - 1)];
+      dir_q.push_back('{line: line, fill: `DVL_FILL_LIVE, new_op: (i % 4 == 0), map_kind: 0,
+                        ni: ($urandom_range(0, 2) == 0)});
+    end
+    drain("non-idempotent");
+    ni_repeat = 0;
+    err_per_mille = 0;
   endtask
 
   task automatic phase_random(int slots_more, int wbp, int arp, int rp, int lmin, int lmax, int errs);
@@ -979,7 +1213,7 @@ module dvl_trk_tb #(
     items = wb_items;
     wb_first = -1;
     for (int i = 0; i < 4 * NRP; i++) begin
-      dir_q.push_back('{line: LINE_W'(32'h4000 + i), fill: `DVL_FILL_LIVE, new_op: (i % 16 == 0), map_kind: 1});
+      dir_q.push_back('{line: LINE_W'(32'h4000 + i), fill: `DVL_FILL_LIVE, new_op: (i % 16 == 0), map_kind: 1, ni: 0});
     end
     drain("stream");
     first_item = wb_first;
@@ -1017,6 +1251,7 @@ module dvl_trk_tb #(
     phase_nomerge(5);
     phase_stream();
     if (BEATS > 1) phase_no_buffer();
+    phase_ni($test$plusargs("NI_REPEAT"));
     phase_random(3000, 80, 70, 60, 1, 80, 20);
     phase_random(2000, 30, 40, 30, 1, 20, 50);
     phase_random(2000, 100, 100, 100, 1, 120, 10);
@@ -1036,6 +1271,8 @@ module dvl_trk_tb #(
     if (merges == 0) fail("no merge seen");
     if (deads_seen == 0) fail("no dead fill seen");
     if (err_items == 0) fail("no error beat seen");
+    $display("non-idempotent: %0d slots, %0d element reads, %0d element errors", ni_slots_done, ni_reads, ni_errors);
+    if (ni_slots_done == 0 || ni_reads == 0 || ni_errors == 0) fail("non-idempotent slots, reads or errors not seen");
     if (errors != 0) begin
       $display("TEST FAILED (%0d errors)", errors);
       $fatal(1);
