@@ -225,7 +225,6 @@ module dvl_agen_elem #(
   wire op_take = op_valid && op_ready;
   wire op_squash = flush_valid && age_younger(op_age, flush_age);
   wire s0_squash = flush_valid && age_younger(s0_age_reg, flush_age);
-  wire s0_drop = STORE != 0 && s0_valid_reg && s0_squash;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -233,11 +232,11 @@ module dvl_agen_elem #(
       s0_stop_reg  <= 1'b0;
       s0_fresh_reg <= 1'b0;
     end else if (op_take) begin
-      s0_valid_reg <= !(STORE != 0 && op_squash);
+      s0_valid_reg <= 1'b1;
       s0_stop_reg  <= op_squash;
       s0_fresh_reg <= 1'b1;
     end else begin
-      if (seq_take || s0_drop) s0_valid_reg <= 1'b0;
+      if (seq_take) s0_valid_reg <= 1'b0;
       if (s0_squash) s0_stop_reg <= 1'b1;
       s0_fresh_reg <= 1'b0;
     end
@@ -272,7 +271,7 @@ module dvl_agen_elem #(
   end
 
   // mask and index row streams
-  wire rows_next_load = op_take || s0_drop;
+  wire rows_next_load = op_take;
   wire mask_need = op_take && !op_vm && !in_end_only;
   wire index_need = op_take && in_indexed && !in_end_only;
   wire seq_done;
@@ -427,7 +426,7 @@ module dvl_agen_elem #(
   wire seq_stop_hit = (stop_valid && stop_age == seq_age_reg) || (stop2_valid && stop2_age == seq_age_reg);
   wire seq_squash = flush_valid && age_younger(seq_age_reg, flush_age);
   wire seq_kill = seq_stop_reg || (STORE == 0 && (seq_stop_hit || seq_squash));
-  wire seq_drop = STORE != 0 && seq_valid_reg && seq_squash;
+  wire seq_drop = STORE != 0 && seq_valid_reg && (seq_squash || seq_dead_reg);
   wire seq_segment = seq_nf_reg != 3'd0;
   wire [3:0] seq_fields = {1'b0, seq_nf_reg} + 4'd1;
   wire [VL_W-1:0] seq_group = {{VL_W - 1{1'b0}}, 1'b1} << seq_group_log_reg;
@@ -439,7 +438,7 @@ module dvl_agen_elem #(
   wire seq_short = seq_kill || seq_end_only_reg;
   wire seq_go = seq_valid_reg && !seq_drop && a1_accept && (seq_short || seq_rows_ok);
   assign seq_done = (seq_go && seq_last) || seq_drop;
-  assign seq_take = s0_valid_reg && s0_prep_done && (!seq_valid_reg || seq_done) && !(STORE != 0 && s0_squash);
+  assign seq_take = s0_valid_reg && s0_prep_done && (!seq_valid_reg || seq_done);
 
   // a row is popped when the next group starts in the next row
   wire [S_W-1:0] seq_mask_next = seq_pos_next;
