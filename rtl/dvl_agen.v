@@ -494,6 +494,8 @@ module dvl_agen #(
   assign slot_pl_emap = ld_elem_valid;
 
   // beats with an active byte or element, where an empty map still gives beat 0 so the head closes the slot
+  reg [BEATS-1:0] byte_beats;
+  reg [BEATS-1:0] elem_beats;
   reg [BEATS-1:0] map_beats;
   reg [ENTRY_W-1:0] map_entry;
   reg [6:0] entry_beat;
@@ -501,19 +503,18 @@ module dvl_agen #(
   integer entry;
 
   always @* begin
+    for (beat_index = 0; beat_index < BEATS; beat_index = beat_index + 1) begin
+      byte_beats[beat_index] = |ld_req_map[beat_index*BEAT_BYTES+:BEAT_BYTES];
+    end
+    elem_beats = {BEATS{1'b0}};
     map_entry  = {ENTRY_W{1'b0}};
     entry_beat = 7'd0;
-    for (beat_index = 0; beat_index < BEATS; beat_index = beat_index + 1) begin
-      map_beats[beat_index] = |ld_req_map[beat_index*BEAT_BYTES+:BEAT_BYTES];
+    for (entry = 0; entry < RUN_MAX; entry = entry + 1) begin
+      map_entry  = ld_req_map[entry*ENTRY_W+:ENTRY_W];
+      entry_beat = {1'b0, map_entry[5:0]} >> BEAT_LOG;
+      if (map_entry[6]) elem_beats[entry_beat[BEAT_W-1:0]] = 1'b1;
     end
-    if (ld_elem_valid) begin
-      map_beats = {BEATS{1'b0}};
-      for (entry = 0; entry < RUN_MAX; entry = entry + 1) begin
-        map_entry  = ld_req_map[entry*ENTRY_W+:ENTRY_W];
-        entry_beat = {1'b0, map_entry[5:0]} >> BEAT_LOG;
-        if (map_entry[6]) map_beats[entry_beat[BEAT_W-1:0]] = 1'b1;
-      end
-    end
+    map_beats = ld_elem_valid ? elem_beats : byte_beats;
     if (map_beats == {BEATS{1'b0}}) begin
       map_beats[0] = 1'b1;
     end

@@ -706,19 +706,19 @@ module dvl_agen_elem #(
   end
 
   // group queue ahead of the run builder, two entries so the ready path stays registered
-  reg q_first_reg[0:1];
-  reg q_last_reg[0:1];
-  reg q_kill_reg[0:1];
-  reg q_dead_reg[0:1];
-  reg [AGE_W-1:0] q_age_reg[0:1];
-  reg [TAG_W-1:0] q_tag_reg[0:1];
-  reg [1:0] q_eew_reg[0:1];
-  reg [VL_W-1:0] q_flat_reg[0:1];
-  reg [VL_W-1:0] q_flat_end_reg[0:1];
-  reg [N-1:0] q_active_reg[0:1];
-  reg [N-1:0] q_link_reg[0:1];
-  reg [N-1:0] q_misalign_reg[0:1];
-  reg [N*64-1:0] q_addr_reg[0:1];
+  reg [1:0] q_first_reg;
+  reg [1:0] q_last_reg;
+  reg [1:0] q_kill_reg;
+  reg [1:0] q_dead_reg;
+  reg [2*AGE_W-1:0] q_age_reg;
+  reg [2*TAG_W-1:0] q_tag_reg;
+  reg [3:0] q_eew_reg;
+  reg [2*VL_W-1:0] q_flat_reg;
+  reg [2*VL_W-1:0] q_flat_end_reg;
+  reg [2*N-1:0] q_active_reg;
+  reg [2*N-1:0] q_link_reg;
+  reg [2*N-1:0] q_misalign_reg;
+  reg [2*N*64-1:0] q_addr_reg;
   reg q_head_reg;
   reg q_tail_reg;
   reg [1:0] q_count_reg;
@@ -742,15 +742,15 @@ module dvl_agen_elem #(
       q_first_reg[q_tail_reg] <= a2_first_reg;
       q_last_reg[q_tail_reg] <= a2_last_reg;
       q_kill_reg[q_tail_reg] <= a2_kill_reg;
-      q_age_reg[q_tail_reg] <= a2_age_reg;
-      q_tag_reg[q_tail_reg] <= a2_tag_reg;
-      q_eew_reg[q_tail_reg] <= a2_eew_reg;
-      q_flat_reg[q_tail_reg] <= a2_flat_reg;
-      q_flat_end_reg[q_tail_reg] <= a2_flat_end_reg;
-      q_active_reg[q_tail_reg] <= a2_active_reg;
-      q_link_reg[q_tail_reg] <= a2_link;
-      q_misalign_reg[q_tail_reg] <= a2_misalign;
-      q_addr_reg[q_tail_reg] <= a2_addr_reg;
+      q_age_reg[q_tail_reg*AGE_W+:AGE_W] <= a2_age_reg;
+      q_tag_reg[q_tail_reg*TAG_W+:TAG_W] <= a2_tag_reg;
+      q_eew_reg[q_tail_reg*2+:2] <= a2_eew_reg;
+      q_flat_reg[q_tail_reg*VL_W+:VL_W] <= a2_flat_reg;
+      q_flat_end_reg[q_tail_reg*VL_W+:VL_W] <= a2_flat_end_reg;
+      q_active_reg[q_tail_reg*N+:N] <= a2_active_reg;
+      q_link_reg[q_tail_reg*N+:N] <= a2_link;
+      q_misalign_reg[q_tail_reg*N+:N] <= a2_misalign;
+      q_addr_reg[q_tail_reg*N*64+:N*64] <= a2_addr_reg;
     end
   end
 
@@ -758,7 +758,8 @@ module dvl_agen_elem #(
   always @(posedge clk) begin
     for (k = 0; k < 2; k = k + 1) begin
       if (a2_go && q_tail_reg == k[0]) q_dead_reg[k] <= a2_dead_reg || a2_flushed;
-      else if (flush_valid && age_younger(q_age_reg[k], flush_age)) q_dead_reg[k] <= 1'b1;
+      else if (flush_valid && age_younger(q_age_reg[k*AGE_W+:AGE_W], flush_age))
+        q_dead_reg[k] <= 1'b1;
     end
   end
 
@@ -767,15 +768,15 @@ module dvl_agen_elem #(
   wire g_last = q_last_reg[q_head_reg];
   wire g_kill = q_kill_reg[q_head_reg];
   wire g_dead = q_dead_reg[q_head_reg];
-  wire [AGE_W-1:0] g_age = q_age_reg[q_head_reg];
-  wire [TAG_W-1:0] g_tag = q_tag_reg[q_head_reg];
-  wire [1:0] g_eew = q_eew_reg[q_head_reg];
-  wire [VL_W-1:0] g_flat = q_flat_reg[q_head_reg];
-  wire [VL_W-1:0] g_flat_end = q_flat_end_reg[q_head_reg];
-  wire [N-1:0] g_active = q_active_reg[q_head_reg];
-  wire [N-1:0] g_link = q_link_reg[q_head_reg];
-  wire [N-1:0] g_misalign = q_misalign_reg[q_head_reg];
-  wire [N*64-1:0] g_addr = q_addr_reg[q_head_reg];
+  wire [AGE_W-1:0] g_age = q_age_reg[q_head_reg*AGE_W+:AGE_W];
+  wire [TAG_W-1:0] g_tag = q_tag_reg[q_head_reg*TAG_W+:TAG_W];
+  wire [1:0] g_eew = q_eew_reg[q_head_reg*2+:2];
+  wire [VL_W-1:0] g_flat = q_flat_reg[q_head_reg*VL_W+:VL_W];
+  wire [VL_W-1:0] g_flat_end = q_flat_end_reg[q_head_reg*VL_W+:VL_W];
+  wire [N-1:0] g_active = q_active_reg[q_head_reg*N+:N];
+  wire [N-1:0] g_link = q_link_reg[q_head_reg*N+:N];
+  wire [N-1:0] g_misalign = q_misalign_reg[q_head_reg*N+:N];
+  wire [N*64-1:0] g_addr = q_addr_reg[q_head_reg*N*64+:N*64];
 
   // run builder
   reg cur_done_reg;

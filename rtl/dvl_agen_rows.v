@@ -79,7 +79,7 @@ module dvl_agen_rows #(
   reg [CNT_W-1:0] target_reg;
   reg skip_reg;
 
-  reg [DATA_W-1:0] buf_reg[0:DEPTH-1];
+  reg [DEPTH*DATA_W-1:0] buf_reg;
   reg [PTR_W-1:0] buf_head_reg;
   reg [PTR_W-1:0] buf_tail_reg;
   reg [CNT_W-1:0] buf_count_reg;
@@ -155,7 +155,7 @@ module dvl_agen_rows #(
   end
 
   always @(posedge clk) begin
-    if (rsp_valid) buf_reg[buf_tail_reg] <= rsp_data;
+    if (rsp_valid) buf_reg[buf_tail_reg*DATA_W+:DATA_W] <= rsp_data;
     if (take_cur) cur_row_reg <= cur_row_reg + 1'b1;
     if (take_next) next_row_reg <= next_row_reg + 1'b1;
     if (op_take) begin
@@ -171,7 +171,7 @@ module dvl_agen_rows #(
   end
 
   assign head_valid = buf_count_reg != {CNT_W{1'b0}} && !skip_on;
-  assign head_data = buf_reg[buf_head_reg];
+  assign head_data = buf_reg[buf_head_reg*DATA_W+:DATA_W];
   assign held = space_used;
 
   wire unused_bits = &{1'b0, read_reg_index[PREG_W+GROW_W-1:PREG_W], read_row_index};
