@@ -1602,6 +1602,10 @@ channel or lane port.
 Rates are taken between the first and the last R beat of a stream of at
 least 64 ops.
 
+Segment loads have no target. Their write-back places one field of up to
+eight segments per cycle and spends a few cycles more on every read beat, so
+a unit-stride segment load runs below the port rate.
+
 Known limits
 ------------
 

@@ -300,3 +300,43 @@ there are none, and for a single-element read they are elements that were
 read before the failing one. Once an op has faulted, its later items are
 drained without writes, the masked-off elements below k are filled when vma
 = 1, and the tail is left alone.
+
+Segment deinterleave
+~~~~~~~~~~~~~~~~~~~~
+
+Field f of segment s of a segment op is placed at group byte f x FGB + s x
+EB, where FGB = VLENB x max(1, EMUL) is the size of a field group. Items of
+segment ops pass through ``dvl_ldal_seg``, which holds the item at the
+``wb_*`` interface and hands stage 2 one sub-item a cycle. A sub-item covers
+one field of up to eight consecutive segments, so it is a contiguous region
+of one field group and stage 2 writes it like any other region, without a
+carried word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - decode
+     - segment of the first and last data element and of the faulting
+       element. The segment of flat index i is i x R >> (VL_W + 3), with R
+       = ceil(2^(VL_W + 3) / NF) from a constant table, which is exact for
+       every i below 2^VL_W
+   * - setup
+     - flat offset of the first step, and whether the item ends inside a
+       segment
+   * - steps
+     - for every field, one sub-item per eight complete segments, then one
+       step that copies the fields of a trailing incomplete segment into the
+       hold buffer. E1 selects the entries of a step, E2 gathers, packs and
+       rotates them through the shared gather
+
+The hold buffer keeps at most NF - 1 fields (56 bytes). Its fields are
+written together with the rest of their segment when the item that completes
+the segment arrives, so a segment whose later line faults writes nothing.
+The segment frontier replaces the byte frontier, and masked-off segments and
+the tail of each field group are filled per field under the same rules as
+other ops. The fault point is the segment of the faulting element, and the
+trap value is the address of that element. An item takes two cycles plus
+one per step, for example 10 cycles for a 64-byte line of two fields at EEW
+= 8 in the server build.

@@ -9,6 +9,7 @@ dvl_trk.v
 dvl_ldal.v
 dvl_ldal_word.v
 dvl_ldal_gather.v
+dvl_ldal_seg.v
 dvl_skid.v
 dvl_stb.v
 dvl_axi.v

@@ -241,6 +241,16 @@ module dvl_ldal #(
     end
   endfunction
 
+  function automatic [BB_LOG-1:0] highest_set;
+    input [BB-1:0] bits;
+    reg [BB-1:0] reversed;
+    integer n;
+    begin
+      for (n = 0; n < BB; n = n + 1) reversed[n] = bits[BB-1-n];
+      highest_set = BB[BB_LOG-1:0] - 1'b1 - lowest_set(reversed);
+    end
+  endfunction
+
   // word n of the rotated source and its map byte
   function automatic [63:0] source_word;
     input [511:0] all;
@@ -268,13 +278,9 @@ module dvl_ldal #(
   wire [VL_W-1:0] cur_evl = wbq_evl_reg[wbq_cur_reg*VL_W+:VL_W];
   wire [VL_W-1:0] cur_vstart = wbq_vstart_reg[wbq_cur_reg*VL_W+:VL_W];
   wire cur_squash = squashed[wbq_cur_reg];
-  wire cur_contiguous = cur_mode == `DVL_MODE_UNIT || cur_mode ==
-  `DVL_MODE_FF
-  || cur_mode == `DVL_MODE_WHOLE || cur_mode == `DVL_MODE_MASK;
   wire cur_elements = cur_mode == `DVL_MODE_STRIDE || cur_mode == `DVL_MODE_IDXU || cur_mode == `DVL_MODE_IDXO;
-  // segment ops have no write-back path yet, so their items are drained and they complete without
-  // a lane write
-  wire cur_built = (cur_contiguous || cur_elements) && wbq_nf_reg[wbq_cur_reg*3+:3] == 3'd0;
+  wire [2:0] cur_nf = wbq_nf_reg[wbq_cur_reg*3+:3];
+  wire cur_segment = cur_nf != 3'd0 && cur_mode != `DVL_MODE_WHOLE;
   wire cur_empty = cur_vstart >= cur_evl;
   wire fill_ma = wbq_vma_reg[wbq_cur_reg] && !wbq_vm_reg[wbq_cur_reg];
   wire fill_ta = cur_mode == `DVL_MODE_MASK || (cur_mode != `DVL_MODE_WHOLE && wbq_vta_reg[wbq_cur_reg]);
@@ -306,7 +312,25 @@ module dvl_ldal #(
       + ({{SP_W - 6{1'b0}}, beat_base} + BB_POS);
   wire [SP_W-1:0] cover_end = ({1'b0, wb_pl_elem} + {{SP_W - COUNT_W{1'b0}}, wb_pl_count}) << cur_eew;
 
-  // element map entries of this beat, packed from group byte elem x EB upward
+  // element map entries of this beat, packed from group byte elem x EB upward. During a segment
+  // item the segment unit supplies the entries instead.
+  wire seg_gather;
+  wire seg_done;
+  wire seg_emit;
+  wire [POS_W-1:0] seg_lo;
+  wire [POS_W-1:0] seg_hi;
+  wire [POS_W-1:0] seg_dlo;
+  wire [POS_W-1:0] seg_dhi;
+  wire [POS_W-1:0] seg_split;
+  wire seg_data;
+  wire [5:0] seg_rotate;
+  wire [VL_W-1:0] seg_k;
+  wire [5:0] seg_k_ofs;
+  wire seg_fault;
+  wire [MAP_W-1:0] seg_map;
+  wire seg_hold;
+  wire [63:0] seg_hold_value;
+  wire [MAP_W-1:0] gather_map = seg_gather ? seg_map : wb_pl_map;
   wire [511:0] packed_data;
   wire [63:0] packed_map;
   wire entry_any;
@@ -338,10 +362,12 @@ module dvl_ldal #(
   ) u_gather (
       .beat_data(wb_data),
       .beat(beat),
-      .map(wb_pl_map),
+      .map(gather_map),
       .eew(cur_eew),
       .err_ofs(wb_err_ofs),
       .fault_slot(item_fault),
+      .hold_first(seg_hold),
+      .hold_value(seg_hold_value),
       .packed_data(packed_data),
       .packed_map(packed_map),
       .entry_any(entry_any),
@@ -358,14 +384,14 @@ module dvl_ldal #(
 
   // rotation: byte q of the rotated source is the group byte g with g mod 64 = q. A contiguous beat
   // is repeated to 64 bytes first, so one rotator serves both slot formats.
-  wire [5:0] rotate = cur_elements ? elem_bytes[5:0] : beat_start[5:0];
-  wire [511:0] source_data = cur_elements ? packed_data : {COPIES{wb_data}};
-  wire [63:0] source_map = cur_elements ? packed_map : {COPIES{beat_map}};
+  wire [5:0] rotate = cur_segment ? seg_rotate : cur_elements ? elem_bytes[5:0] : beat_start[5:0];
+  wire [511:0] source_data = (cur_elements || cur_segment) ? packed_data : {COPIES{wb_data}};
+  wire [63:0] source_map = (cur_elements || cur_segment) ? packed_map : {COPIES{beat_map}};
   wire [1023:0] data_twice = {source_data, source_data} << {rotate, 3'b000};
   wire [127:0] map_twice = {source_map, source_map} << rotate;
 
   // fault point
-  wire op_live = !cur_squash && !drain_reg && cur_built;
+  wire op_live = !cur_squash && !drain_reg;
   wire error_hit = item_live && wb_err && (cur_elements ? entry_error : |beat_map);
   wire fault_now = op_live && (item_fault || error_hit);
   wire end_now = op_live && op_end && !fault_now;
@@ -386,6 +412,79 @@ module dvl_ldal #(
   wire [VL_W-1:0] fault_elem = cur_elements ? entry_fault_elem : line_fault_elem;
   wire [5:0] fault_ofs = !cur_elements ? line_fault_ofs : entry_misalign ? wb_pl_ofs : entry_fault_ofs;
   wire [`DVL_CAUSE_W-1:0] fault_cause = item_fault ? wb_cause : `DVL_CAUSE_LD_ACCESS;
+
+  // segment ops: flat elements of the item, then sub-items from the segment unit
+  wire [BB_LOG-1:0] last_active = highest_set(beat_map);
+  wire [SP_W-1:0] last_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, last_active};
+  wire [SP_W-1:0] last_line_elem = last_bytes >> cur_eew;
+  wire [VL_W-1:0] first_flat = cur_elements ? wb_pl_elem + {{VL_W - 3{1'b0}}, first_index} : error_elem[VL_W-1:0];
+  wire [VL_W-1:0] last_flat = cur_elements ? wb_pl_elem + {{VL_W - 3{1'b0}}, last_index} : last_line_elem[VL_W-1:0];
+  wire seg_item = wb_valid && op_live && cur_segment;
+  wire i_free;
+
+  dvl_ldal_seg #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_seg (
+      .clk(clk),
+      .rst(rst),
+      .item_valid(seg_item),
+      .item_live(item_live),
+      .item_fault(fault_now),
+      .op_end(op_end),
+      .fresh(fresh_reg),
+      .empty(cur_empty),
+      .fault_flat(fault_elem),
+      .fault_ofs(fault_ofs),
+      .first_flat(first_flat),
+      .last_flat(last_flat),
+      .elem(wb_pl_elem),
+      .pl_ofs(wb_pl_ofs),
+      .map(wb_pl_map),
+      .element_map(cur_elements),
+      .nf(cur_nf),
+      .eew(cur_eew),
+      .emul(cur_emul),
+      .evl(cur_evl),
+      .vstart(cur_vstart),
+      .fill_ma(fill_ma),
+      .fill_ta(fill_ta),
+      .out_free(i_free),
+      .gather_on(seg_gather),
+      .gather_map(seg_map),
+      .gather_hold(seg_hold),
+      .gather_hold_value(seg_hold_value),
+      .packed_data(packed_data),
+      .packed_map(packed_map),
+      .item_done(seg_done),
+      .emit(seg_emit),
+      .sub_lo(seg_lo),
+      .sub_hi(seg_hi),
+      .sub_dlo(seg_dlo),
+      .sub_dhi(seg_dhi),
+      .sub_split(seg_split),
+      .sub_data(seg_data),
+      .sub_rotate(seg_rotate),
+      .fault_seg(seg_k),
+      .fault_item(seg_fault),
+      .fault_seg_ofs(seg_k_ofs)
+  );
 
   // item region: data from the beat, fills from the frontier
   wire start_after = $signed(beat_start) > $signed({1'b0, front});
@@ -468,7 +567,8 @@ module dvl_ldal #(
   wire last_window = window_end >= {1'b0, i_wlim};
   wire i_done = i_kill || (s2_window && last_window);
 
-  assign wb_ready = !i_valid_reg || i_done;
+  assign i_free = !i_valid_reg || i_done;
+  assign wb_ready = seg_item ? seg_done : i_free;
   wire take = wb_valid && wb_ready;
 
   // window words, lane l takes the word of the window that maps to it
@@ -635,7 +735,9 @@ module dvl_ldal #(
   wire cpl_take = ld_cpl_valid && ld_cpl_ready;
   wire wbq_pop = wbq_valid_reg[wbq_rd_reg] && wbq_drained_reg[wbq_rd_reg] && !rd_pending
       && (wbq_sent_reg[wbq_rd_reg] || wbq_squash_reg[wbq_rd_reg] || cpl_take);
-  wire result_write = take && !drain_reg && (fault_now || op_end);
+  // a segment item decides its fault when it is decoded, because the gather serves its later steps
+  wire take_fault = cur_segment ? seg_fault : fault_now;
+  wire result_write = take && !drain_reg && (take_fault || op_end);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -685,10 +787,10 @@ module dvl_ldal #(
       wbq_vd_reg[wbq_wr_reg*PREG_W+:PREG_W] <= ld_op_vd;
     end
     if (take && !drain_reg) begin
-      wbq_fault_reg[wbq_cur_reg] <= fault_now;
+      wbq_fault_reg[wbq_cur_reg] <= take_fault;
       wbq_cause_reg[wbq_cur_reg*`DVL_CAUSE_W+:`DVL_CAUSE_W] <= fault_cause;
-      wbq_k_reg[wbq_cur_reg*VL_W+:VL_W] <= fault_elem;
-      wbq_tval_reg[wbq_cur_reg*64+:64] <= {wb_pl_vline, fault_ofs};
+      wbq_k_reg[wbq_cur_reg*VL_W+:VL_W] <= cur_segment ? seg_k : fault_elem;
+      wbq_tval_reg[wbq_cur_reg*64+:64] <= {wb_pl_vline, cur_segment ? seg_k_ofs : fault_ofs};
     end
   end
 
@@ -699,7 +801,7 @@ module dvl_ldal #(
       drain_reg <= 1'b0;
     end else if (take) begin
       fresh_reg <= op_end;
-      drain_reg <= !op_end && (drain_reg || fault_now);
+      drain_reg <= !op_end && (drain_reg || take_fault);
     end
   end
 
@@ -713,40 +815,40 @@ module dvl_ldal #(
 
   always @(posedge clk) begin
     if (rst) cancel_valid_reg <= 1'b0;
-    else cancel_valid_reg <= take && fault_now;
+    else cancel_valid_reg <= take && take_fault;
   end
 
   always @(posedge clk) begin
-    if (take && fault_now) cancel_age_reg <= cur_age;
+    if (take && take_fault) cancel_age_reg <= cur_age;
   end
 
   assign cancel_valid = cancel_valid_reg;
   assign cancel_age   = cancel_age_reg;
 
   // stage 2 item register
-  wire i_load = take && send;
+  wire i_load = seg_item ? seg_emit : take && send;
 
   always @(posedge clk) begin
     if (rst) i_valid_reg <= 1'b0;
-    else if (wb_ready) i_valid_reg <= i_load;
+    else if (i_free) i_valid_reg <= i_load;
   end
 
   // the payload loads whenever the register frees, so the load enable does not wait on the item decode
   always @(posedge clk) begin
-    if (wb_ready) begin
+    if (i_free) begin
       i_idx_reg <= wbq_cur_reg;
       i_vd_reg <= wbq_vd_reg[wbq_cur_reg*PREG_W+:PREG_W];
-      i_data_reg <= data_now || part_now;
-      i_final_reg <= item_final;
+      i_data_reg <= cur_segment ? seg_data : data_now || part_now;
+      i_final_reg <= cur_segment || item_final;
       i_first_reg <= 1'b1;
       i_ma_reg <= fill_ma;
       i_ta_reg <= fill_ta;
-      i_lo_reg <= item_lo;
-      i_hi_reg <= item_hi;
-      i_dlo_reg <= data_lo;
-      i_dhi_reg <= data_hi;
-      i_split_reg <= evl_bytes[POS_W-1:0];
-      i_wcur_reg <= item_lo[POS_W-1:3];
+      i_lo_reg <= cur_segment ? seg_lo : item_lo;
+      i_hi_reg <= cur_segment ? seg_hi : item_hi;
+      i_dlo_reg <= cur_segment ? seg_dlo : data_lo;
+      i_dhi_reg <= cur_segment ? seg_dhi : data_hi;
+      i_split_reg <= cur_segment ? seg_split : evl_bytes[POS_W-1:0];
+      i_wcur_reg <= cur_segment ? seg_lo[POS_W-1:3] : item_lo[POS_W-1:3];
       i_rot_data_reg <= data_twice[1023:512];
       i_rot_map_reg <= map_twice[127:64];
     end else if (s2_window) begin
@@ -811,6 +913,6 @@ module dvl_ldal #(
 
   wire unused_ok = &{1'b0, beat_wide[11:6], data_twice[511:0], map_twice[63:0], fault_bytes[SP_W-1],
       error_elem[SP_W-1:VL_W], beat_end[SP_W-1], cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1],
-      vstart_bytes[SP_W-1], beat_start[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any};
+      vstart_bytes[SP_W-1], beat_start[SP_W-1], last_line_elem[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any};
 
 endmodule

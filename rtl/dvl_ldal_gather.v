@@ -26,6 +26,8 @@ module dvl_ldal_gather #(
     eew,
     err_ofs,
     fault_slot,
+    hold_first,
+    hold_value,
     packed_data,
     packed_map,
     entry_any,
@@ -48,6 +50,8 @@ module dvl_ldal_gather #(
   input [1:0] eew;
   input [5:0] err_ofs;
   input fault_slot;
+  input hold_first;
+  input [63:0] hold_value;
   output reg [511:0] packed_data;
   output reg [63:0] packed_map;
   output entry_any;
@@ -89,19 +93,20 @@ module dvl_ldal_gather #(
   genvar e;
   generate
     for (e = 0; e < RUN_MAX; e = e + 1) begin : g_entry
-      wire [ 5:0] ofs = map[ENTRY_W*e+:6];
+      wire [5:0] ofs = map[ENTRY_W*e+:6];
       wire [63:0] word;
+      wire beat_hit;
 
       assign valid[e] = map[ENTRY_W*e+6];
 
       if (BEATS > 1) begin : g_beats
-        assign in_beat[e] = valid[e] && ofs[5:BB_LOG] == beat;
+        assign beat_hit = valid[e] && ofs[5:BB_LOG] == beat;
       end else begin : g_one_beat
         wire unused_beat = &{1'b0, beat};
-        assign in_beat[e] = valid[e];
+        assign beat_hit = valid[e];
       end
 
-      assign at_error[e] = in_beat[e] && ofs >= err_ofs;
+      assign at_error[e] = beat_hit && ofs >= err_ofs;
 
       // element bytes from the beat, aligned to bit 0
       if (BBW > 1) begin : g_words
@@ -111,7 +116,14 @@ module dvl_ldal_gather #(
         assign word = beat_data[63:0];
       end
 
-      assign value[64*e+:64] = word >> {ofs[2:0], 3'b000};
+      // entry 0 can take the held field of a segment instead of the beat
+      if (e == 0) begin : g_hold
+        assign in_beat[e]  = beat_hit || hold_first;
+        assign value[63:0] = hold_first ? hold_value : word >> {ofs[2:0], 3'b000};
+      end else begin : g_beat
+        assign in_beat[e] = beat_hit;
+        assign value[64*e+:64] = word >> {ofs[2:0], 3'b000};
+      end
     end
   endgenerate
 

@@ -71,10 +71,9 @@ module dvl_ldal_checker #(
     wbq_pop,
     drain_reg,
     lwr_idx_reg,
-    take,
-    send,
-    item_lo,
-    item_hi
+    i_valid_reg,
+    i_lo_reg,
+    i_hi_reg
 );
 
   `include "dvl_params.vh"
@@ -133,10 +132,9 @@ module dvl_ldal_checker #(
   input wbq_pop;
   input drain_reg;
   input [WBQ_W-1:0] lwr_idx_reg;
-  input take;
-  input send;
-  input [POS_W-1:0] item_lo;
-  input [POS_W-1:0] item_hi;
+  input i_valid_reg;
+  input [POS_W-1:0] i_lo_reg;
+  input [POS_W-1:0] i_hi_reg;
 
   localparam RB_LOG = $clog2(ROW_BYTES);
 
@@ -177,9 +175,9 @@ module dvl_ldal_checker #(
   wb_has_descriptor :
   assert property (@(posedge clk) disable iff (rst) wb_valid |-> wbq_valid_reg[wbq_cur_reg]);
 
-  // a slot never reaches back below the bytes already placed
+  // an item or segment sub-item never reaches back below its own start
   region_ordered :
-  assert property (@(posedge clk) disable iff (rst) take && send |-> item_hi >= item_lo);
+  assert property (@(posedge clk) disable iff (rst) i_valid_reg |-> i_hi_reg >= i_lo_reg);
 
   // completion fields follow the status
   cpl_fields :
@@ -193,7 +191,7 @@ module dvl_ldal_checker #(
   reg [AGE_W-1:0] age_chk[0:WBQ_DEPTH-1];
   reg [WBQ_DEPTH-1:0] live_chk;
   reg [WBQ_DEPTH-1:0] squashed_chk;
-  reg [WBQ_DEPTH-1:0] built_chk;
+  int fields_chk[0:WBQ_DEPTH-1];
   reg [WBQ_DEPTH-1:0] emap_chk;
   reg [1:0] eew_chk[0:WBQ_DEPTH-1];
   reg [1:0] emul_chk[0:WBQ_DEPTH-1];
@@ -209,7 +207,6 @@ module dvl_ldal_checker #(
     if (rst) begin
       live_chk <= {WBQ_DEPTH{1'b0}};
       squashed_chk <= {WBQ_DEPTH{1'b0}};
-      built_chk <= {WBQ_DEPTH{1'b0}};
       order_age.delete();
       order_squashed.delete();
     end else begin
@@ -250,9 +247,6 @@ module dvl_ldal_checker #(
             age_chk[wbq_cur_reg], s_flush_age
         )));
 
-      // segment write-back is not built, such ops complete with no write
-      if (wb_valid && live_chk[wbq_cur_reg] && !squashed_chk[wbq_cur_reg]) mode_built : assert (built_chk[wbq_cur_reg]);
-
       // an element map lists its valid entries in non-decreasing beat order, and a live item names a
       // beat that holds one of them
       if (wb_valid && live_chk[wbq_cur_reg] && emap_chk[wbq_cur_reg] && wb_fill == `DVL_FILL_LIVE) begin
@@ -286,7 +280,7 @@ module dvl_ldal_checker #(
         live_chk[wbq_wr_reg] <= 1'b1;
         squashed_chk[wbq_wr_reg] <= 1'b0;
         age_chk[wbq_wr_reg] <= ld_op_age;
-        built_chk[wbq_wr_reg] <= ld_op_nf == 3'd0;
+        fields_chk[wbq_wr_reg] <= ld_op_mode == `DVL_MODE_WHOLE ? 1 : int'(ld_op_nf) + 1;
         emap_chk[wbq_wr_reg] <= ld_op_mode == `DVL_MODE_STRIDE || ld_op_mode ==
         `DVL_MODE_IDXU
         || ld_op_mode == `DVL_MODE_IDXO;
@@ -299,7 +293,8 @@ module dvl_ldal_checker #(
     end
   end
 
-  // highest group byte written per op, checked against the fault point at completion
+  // highest byte written per op inside its field groups (the whole group for other ops), checked
+  // against the fault point at completion
   int top_chk[0:WBQ_DEPTH-1];
   int group_pos;
   int regs_chk;
@@ -312,8 +307,8 @@ module dvl_ldal_checker #(
   always @(posedge clk) begin
     if (!rst) begin
       if (ld_start) top_chk[wbq_wr_reg] = -1;
-      if (|m_lwr_valid && m_lwr_ready && built_chk[lwr_idx_reg]) begin
-        regs_chk = 1 << emul_chk[lwr_idx_reg];
+      if (|m_lwr_valid && m_lwr_ready) begin
+        regs_chk = fields_chk[lwr_idx_reg] << emul_chk[lwr_idx_reg];
         for (top_lane = 0; top_lane < NLANES; top_lane = top_lane + 1) begin
           for (top_byte = 0; top_byte < 8; top_byte = top_byte + 1) begin
             if (m_lwr_valid[top_lane] && m_lwr_be[8*top_lane+top_byte]) begin
@@ -321,13 +316,13 @@ module dvl_ldal_checker #(
               top_reg = int'(reg_offset_chk);
               lwr_in_group : assert (top_reg < regs_chk);
               group_pos = top_reg * VLENB + ((ROWS > 1 ? int'(m_lwr_row[ROW_W*top_lane+:ROW_W]) : 0) << RB_LOG) + 8 * top_lane + top_byte;
+              if (fields_chk[lwr_idx_reg] > 1) group_pos = group_pos % (VLENB << emul_chk[lwr_idx_reg]);
               if (group_pos > top_chk[lwr_idx_reg]) top_chk[lwr_idx_reg] = group_pos;
             end
           end
         end
       end
-      if (ld_cpl_valid && ld_cpl_ready && built_chk[wbq_rd_reg]
-          && (ld_cpl_status == `DVL_CPL_TRAP || ld_cpl_status == `DVL_CPL_TRIM)) begin
+      if (ld_cpl_valid && ld_cpl_ready && (ld_cpl_status == `DVL_CPL_TRAP || ld_cpl_status == `DVL_CPL_TRIM)) begin
         limit_chk = (ld_cpl_status == `DVL_CPL_TRAP ? int'(ld_cpl_vstart) : int'(ld_cpl_vl)) << eew_chk[wbq_rd_reg];
         below_fault_point :
         assert (top_chk[wbq_rd_reg] < limit_chk)

@@ -157,6 +157,7 @@ module dvl_ldal_tb #(
 
   typedef struct {
     logic last;
+    bit bytemap;
     logic [`DVL_REQ_W-1:0] kind;
     logic [`DVL_FILL_W-1:0] fill;
     logic [`DVL_CAUSE_W-1:0] cause;
@@ -172,6 +173,7 @@ module dvl_ldal_tb #(
   typedef struct {
     logic [AGE_W-1:0] age;
     logic [`DVL_MODE_W-1:0] mode;
+    int nf;
     int eew;
     int emul_log;
     bit vm;
@@ -224,7 +226,15 @@ module dvl_ldal_tb #(
 
   // op generation, and the expected destination group from the rules of the specification
 
-  function automatic void make_op(input int index, input logic [`DVL_MODE_W-1:0] mode, input int eew,
+  function automatic bit slot_beat_used(slot_t s, int beat);
+    if (s.bytemap) return s.map[beat*BB+:BB] != '0;
+    for (int e = 0; e < RUN_MAX; e++) begin
+      if (s.map[7*e+6] && int'(s.map[7*e+:6]) / BB == beat) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void make_op(input int index, input logic [`DVL_MODE_W-1:0] mode, input int nf, input int eew,
                                   input int emul_log, input bit vm, input int mask_pct, input bit vma, input bit vta,
                                   input int evl, input int vstart, input longint stride, input int index_span,
                                   input int run_cut_pct, input int fault_pct);
@@ -233,20 +243,25 @@ module dvl_ldal_tb #(
     slot_t list[$];
     bit run_open;
     int eb = 1 << eew;
+    int fields = nf + 1;
+    int flats = evl * fields;
+    bit bytemap = mode == `DVL_MODE_UNIT;
     int last_beat;
     bit active[];
     longint addr[];
     longint base;
+    longint seg_base;
     int kind;
     int pick;
+    int field_bytes;
     int group_bytes;
-    int old_count;
-    int first_entry;
-    int k_elem;
+    int k_flat;
+    int k_seg;
     int group_slot = index % NGROUPS;
 
     op.age = AGE_W'(index);
     op.mode = mode;
+    op.nf = nf;
     op.eew = eew;
     op.emul_log = emul_log;
     op.vm = vm;
@@ -254,11 +269,13 @@ module dvl_ldal_tb #(
     op.vma = vma;
     op.evl = evl;
     op.vstart = vstart;
-    op.regs = emul_log > 0 ? 1 << emul_log : 1;
+    field_bytes = (emul_log > 0 ? 1 << emul_log : 1) * VLENB;
+    op.regs = fields * (emul_log > 0 ? 1 << emul_log : 1);
     op.vd = group_slot * 8;
     op.fault_k = -1;
     op.cause = 0;
     op.tval = 0;
+    k_flat = -1;
 
     // old contents of the group
     group_bytes = op.regs * VLENB;
@@ -266,32 +283,39 @@ module dvl_ldal_tb #(
       for (int b = 0; b < VLENB; b++) rf[op.vd+r][b] = 8'($urandom);
     end
 
-    active = new[evl];
-    addr   = new[evl];
+    // element addresses by flat index, one mask bit a segment
+    active = new[flats];
+    addr   = new[flats];
     base   = {$urandom, $urandom} & ~longint'(eb - 1);
-    for (int i = 0; i < evl; i++) begin
-      active[i] = i >= vstart && (vm || $urandom_range(99) >= mask_pct);
-      if (mode == `DVL_MODE_STRIDE) addr[i] = base + i * stride;
-      else addr[i] = base + eb * $urandom_range(index_span);
+    for (int sg = 0; sg < evl; sg++) begin
+      bit on = sg >= vstart && (vm || $urandom_range(99) >= mask_pct);
+      if (mode == `DVL_MODE_STRIDE) seg_base = base + sg * stride;
+      else if (mode == `DVL_MODE_UNIT) seg_base = base + sg * fields * eb;
+      else seg_base = base + eb * $urandom_range(index_span);
+      for (int f = 0; f < fields; f++) begin
+        active[sg*fields+f] = on;
+        addr[sg*fields+f]   = seg_base + f * eb;
+      end
     end
 
-    // runs of consecutive elements in one line, in non-decreasing beat order
+    // slots: a byte map a line, or runs of consecutive flat elements in one line in non-decreasing beat order
     run_open  = 0;
     last_beat = 0;
-    for (int i = vstart; i < evl; i++) begin
+    for (int i = vstart * fields; i < flats; i++) begin
       longint line = addr[i] >>> 6;
       int ofs = int'(addr[i] & 63);
       int beat = ofs / BB;
       if (!active[i]) continue;
-      if (run_open && (line != run.vline || beat < last_beat || i - run.elem >= RUN_MAX || $urandom_range(
+      if (run_open && (line != run.vline || (!bytemap && (beat < last_beat || i - run.elem >= RUN_MAX || $urandom_range(
               99
-          ) < run_cut_pct)) begin
+          ) < run_cut_pct)))) begin
         list.push_back(run);
         run_open = 0;
       end
       if (!run_open) begin
         run = '{
             last: 0,
+            bytemap: bytemap,
             kind: `DVL_REQ_LINE,
             fill: `DVL_FILL_LIVE,
             cause: 0,
@@ -305,7 +329,11 @@ module dvl_ldal_tb #(
         };
         run_open = 1;
       end
-      run.map[7*(i-run.elem)+:7] = {1'b1, 6'(ofs)};
+      if (bytemap) begin
+        for (int b = 0; b < eb; b++) run.map[ofs+b] = 1'b1;
+      end else begin
+        run.map[7*(i-run.elem)+:7] = {1'b1, 6'(ofs)};
+      end
       run.count = i - run.elem + 1;
       last_beat = beat;
     end
@@ -317,53 +345,64 @@ module dvl_ldal_tb #(
     if (list.size() == 0) kind = 0;
     pick = list.size() > 0 ? $urandom_range(list.size() - 1) : 0;
     if (kind == 1) begin
-      list[pick].fill = `DVL_FILL_FAULT;
+      int first_entry = 0;
+      list[pick].fill  = `DVL_FILL_FAULT;
       list[pick].cause = $urandom_range(1) ? `DVL_CAUSE_LD_PAGE : `DVL_CAUSE_LD_ACCESS;
-      first_entry = 0;
-      while (!list[pick].map[7*first_entry+6]) first_entry++;
-      op.fault_k = list[pick].elem + first_entry;
+      if (bytemap) begin
+        k_flat  = list[pick].elem;
+        op.tval = {list[pick].vline[57:0], list[pick].ofs};
+      end else begin
+        while (!list[pick].map[7*first_entry+6]) first_entry++;
+        k_flat  = list[pick].elem + first_entry;
+        op.tval = {list[pick].vline[57:0], list[pick].map[7*first_entry+:6]};
+      end
       op.cause = list[pick].cause;
-      op.tval = {list[pick].vline[57:0], list[pick].map[7*first_entry+:6]};
     end else if (kind == 2) begin
       int beats  [$];
       int entries[$];
-      for (int e = 0; e < RUN_MAX; e++) begin
-        if (list[pick].map[7*e+6]) begin
-          int b = int'(list[pick].map[7*e+:6]) / BB;
-          if (beats.size() == 0 || beats[$] != b) beats.push_back(b);
-        end
-      end
+      for (int b = 0; b < BEATS; b++) if (slot_beat_used(list[pick], b)) beats.push_back(b);
       list[pick].err_beat = beats[$urandom_range(beats.size()-1)];
-      for (int e = 0; e < RUN_MAX; e++) begin
-        if (list[pick].map[7*e+6] && int'(list[pick].map[7*e+:6]) / BB == list[pick].err_beat) entries.push_back(e);
-      end
-      // a line read fails from its beat start, a single-element read from its element
-      if ($urandom_range(2) == 0) list[pick].err_ofs = list[pick].map[7*entries[$urandom_range(entries.size()-1)]+:6];
-      else list[pick].err_ofs = 6'(list[pick].err_beat * BB);
-      foreach (entries[n]) begin
-        if (op.fault_k < 0 && list[pick].map[7*entries[n]+:6] >= list[pick].err_ofs) begin
-          op.fault_k = list[pick].elem + entries[n];
-          op.tval = {list[pick].vline[57:0], list[pick].map[7*entries[n]+:6]};
+      if (bytemap) begin
+        int o = list[pick].err_beat * BB;
+        while (!list[pick].map[o]) o++;
+        list[pick].err_ofs = 6'(list[pick].err_beat * BB);
+        k_flat = list[pick].elem + (o - int'(list[pick].ofs)) / eb;
+        op.tval = {list[pick].vline[57:0], 6'(o)};
+      end else begin
+        for (int e = 0; e < RUN_MAX; e++) begin
+          if (list[pick].map[7*e+6] && int'(list[pick].map[7*e+:6]) / BB == list[pick].err_beat) entries.push_back(e);
+        end
+        // a line read fails from its beat start, a single-element read from its element
+        if ($urandom_range(2) == 0) list[pick].err_ofs = list[pick].map[7*entries[$urandom_range(entries.size()-1)]+:6];
+        else list[pick].err_ofs = 6'(list[pick].err_beat * BB);
+        foreach (entries[n]) begin
+          if (k_flat < 0 && list[pick].map[7*entries[n]+:6] >= list[pick].err_ofs) begin
+            k_flat  = list[pick].elem + entries[n];
+            op.tval = {list[pick].vline[57:0], list[pick].map[7*entries[n]+:6]};
+          end
         end
       end
       op.cause = `DVL_CAUSE_LD_ACCESS;
     end else if (kind == 3) begin
       // misaligned element: generation ends there with a MISALIGN slot
-      int slot_index = -1;
-      int m = -1;
-      int e_pick = $urandom_range(RUN_MAX - 1);
-      while (!list[pick].map[7*e_pick+6]) e_pick = (e_pick + 1) % RUN_MAX;
-      m = list[pick].elem + e_pick;
-      list = list[0:pick];
-      for (int e = e_pick; e < RUN_MAX; e++) list[pick].map[7*e+:7] = 7'd0;
-      if (list[pick].map == '0) list.pop_back();
-      else begin
-        int top = 0;
-        for (int e = 0; e < RUN_MAX; e++) if (list[pick].map[7*e+6]) top = e;
-        list[pick].count = top + 1;
+      int m;
+      int top;
+      int candidates[$];
+      for (int i = list[pick].elem; i < list[pick].elem + list[pick].count; i++) begin
+        if (active[i] && (bytemap || list[pick].map[7*(i-list[pick].elem)+6])) candidates.push_back(i);
       end
+      m = candidates[$urandom_range(candidates.size()-1)];
+      list = list[0:pick];
+      if (bytemap) begin
+        for (int b = int'(addr[m] & 63); b < 64; b++) list[pick].map[b] = 1'b0;
+      end else begin
+        for (int e = m - list[pick].elem; e < RUN_MAX; e++) list[pick].map[7*e+:7] = 7'd0;
+      end
+      if (list[pick].map == '0) list.pop_back();
+      else list[pick].count = m - list[pick].elem;
       run = '{
           last: 1,
+          bytemap: bytemap,
           kind: `DVL_REQ_MISALIGN,
           fill: `DVL_FILL_FAULT,
           cause: `DVL_CAUSE_LD_MISALIGN,
@@ -376,17 +415,17 @@ module dvl_ldal_tb #(
           err_ofs: 0
       };
       list.push_back(run);
-      op.fault_k = m;
+      k_flat   = m;
       op.cause = `DVL_CAUSE_LD_MISALIGN;
-      op.tval = {run.vline[57:0], run.ofs};
+      op.tval  = {run.vline[57:0], run.ofs};
       misaligned_seen++;
     end
 
     // after a fault the rest of the op drains, live or dead, or agen closes it with an end marker
     if (kind == 1 || kind == 2) begin
       if ($urandom_range(1)) list = list[0:pick];
-      for (int s = pick + 1; s < list.size(); s++) begin
-        if ($urandom_range(1)) list[s].fill = `DVL_FILL_DEAD;
+      for (int sl = pick + 1; sl < list.size(); sl++) begin
+        if ($urandom_range(1)) list[sl].fill = `DVL_FILL_DEAD;
       end
     end
 
@@ -397,10 +436,11 @@ module dvl_ldal_tb #(
       end else begin
         run = '{
             last: 1,
+            bytemap: bytemap,
             kind: `DVL_REQ_END,
             fill: `DVL_FILL_END,
             cause: 0,
-            elem: evl,
+            elem: flats,
             count: 0,
             ofs: 0,
             map: '0,
@@ -412,19 +452,27 @@ module dvl_ldal_tb #(
       end
     end
 
-    // expected destination group
+    // expected destination group: field f of segment s at f x field bytes + s x EB
+    k_seg = k_flat >= 0 ? k_flat / fields : -1;
+    op.fault_k = k_seg;
     op.expect_bytes = new[group_bytes];
     for (int g = 0; g < group_bytes; g++) op.expect_bytes[g] = rf[op.vd+g/VLENB][g%VLENB];
     if (vstart < evl) begin
-      k_elem = op.fault_k >= 0 ? op.fault_k : evl;
-      for (int i = vstart; i < k_elem; i++) begin
-        for (int b = 0; b < eb; b++) begin
-          if (active[i]) op.expect_bytes[i*eb+b] = mem_byte(addr[i] >>> 6, int'(addr[i] & 63) + b);
-          else if (vma && !vm) op.expect_bytes[i*eb+b] = 8'hff;
+      int seg_end = k_seg >= 0 ? k_seg : evl;
+      for (int sg = vstart; sg < seg_end; sg++) begin
+        for (int f = 0; f < fields; f++) begin
+          int flat = sg * fields + f;
+          for (int b = 0; b < eb; b++) begin
+            int g = f * field_bytes + sg * eb + b;
+            if (active[flat]) op.expect_bytes[g] = mem_byte(addr[flat] >>> 6, int'(addr[flat] & 63) + b);
+            else if (vma && !vm) op.expect_bytes[g] = 8'hff;
+          end
         end
       end
-      if (op.fault_k < 0 && vta) begin
-        for (int g = evl * eb; g < group_bytes; g++) op.expect_bytes[g] = 8'hff;
+      if (k_seg < 0 && vta) begin
+        for (int f = 0; f < fields; f++) begin
+          for (int g = evl * eb; g < field_bytes; g++) op.expect_bytes[f*field_bytes+g] = 8'hff;
+        end
       end
     end
 
@@ -432,10 +480,11 @@ module dvl_ldal_tb #(
     slots.push_back(list);
   endfunction
 
-  // random legal op of an element mode
-  function automatic void random_op(input int index, input int fault_pct);
+  // random legal op of a strided, indexed or segment class
+  function automatic void random_op(input int index, input int fault_pct, input int segment_pct);
     int eew = $urandom_range(3);
     int emul_log = $urandom_range(6) - 3;
+    int nf = $urandom_range(99) < segment_pct ? $urandom_range(1, 7) : 0;
     int vlmax;
     int evl;
     int vstart;
@@ -443,15 +492,20 @@ module dvl_ldal_tb #(
     logic [`DVL_MODE_W-1:0] mode;
     int eb = 1 << eew;
     while (VLENB * (emul_log >= 0 ? (1 << emul_log) : 1) / (emul_log >= 0 ? 1 : (1 << -emul_log)) < eb) emul_log++;
+    while ((nf + 1) * (emul_log > 0 ? 1 << emul_log : 1) > 8) begin
+      if (emul_log > 0) emul_log--;
+      else nf--;
+    end
     vlmax = emul_log >= 0 ? (VLENB << emul_log) / eb : (VLENB >> -emul_log) / eb;
     evl = $urandom_range(3) == 0 ? vlmax : $urandom_range(vlmax);
     vstart = $urandom_range(3) == 0 ? $urandom_range(evl + 2) : 0;
     case ($urandom_range(
-        2
+        3
     ))
       0: mode = `DVL_MODE_STRIDE;
       1: mode = `DVL_MODE_IDXU;
-      default: mode = `DVL_MODE_IDXO;
+      2: mode = `DVL_MODE_IDXO;
+      default: mode = nf > 0 ? `DVL_MODE_UNIT : `DVL_MODE_STRIDE;
     endcase
     case ($urandom_range(
         7
@@ -466,7 +520,7 @@ module dvl_ldal_tb #(
       default: stride = eb * $urandom_range(1, 40);
     endcase
     if (stride == 0 && $urandom_range(1)) stride = eb;
-    make_op(index, mode, eew, emul_log, $urandom_range(1), $urandom_range(80), $urandom_range(1), $urandom_range(1),
+    make_op(index, mode, nf, eew, emul_log, $urandom_range(1), $urandom_range(80), $urandom_range(1), $urandom_range(1),
             evl, vstart, stride, $urandom_range(3) == 0 ? 0 : $urandom_range(8, 400), $urandom_range(30), fault_pct);
   endfunction
 
@@ -486,7 +540,7 @@ module dvl_ldal_tb #(
         ld_start <= 1'b1;
         ld_op_age <= op.age;
         ld_op_mode <= op.mode;
-        ld_op_nf <= 3'd0;
+        ld_op_nf <= 3'(op.nf);
         ld_op_eew <= 2'(op.eew);
         ld_op_emul <= 2'(op.emul_log > 0 ? op.emul_log : 0);
         ld_op_vm <= op.vm;
@@ -502,12 +556,8 @@ module dvl_ldal_tb #(
 
   // head items: one per beat with an entry for a LIVE slot, one for any other fill
   function automatic int next_beat(slot_t s, int after);
-    int found = BEATS;
-    for (int e = 0; e < RUN_MAX; e++) begin
-      int b = int'(s.map[7*e+:6]) / BB;
-      if (s.map[7*e+6] && b > after && b < found) found = b;
-    end
-    return found;
+    for (int b = after + 1; b < BEATS; b++) if (slot_beat_used(s, b)) return b;
+    return BEATS;
   endfunction
 
   task automatic present_item();
@@ -659,21 +709,22 @@ module dvl_ldal_tb #(
   endtask
 
   // ops are added only while their destination group is free
-  task automatic phase_random(int count, int fault_pct);
+  task automatic phase_random(int count, int fault_pct, int segment_pct);
     for (int n = 0; n < count; n++) begin
       while (ops.size() - ops_done >= NGROUPS - 1) @(posedge clk);
-      random_op(ops.size(), fault_pct);
+      random_op(ops.size(), fault_pct, segment_pct);
     end
     drain("random");
   endtask
 
   // gathers of one element a slot with every handshake open, counted in items a cycle
-  task automatic phase_stream(int eew, int stride, string name, real bound);
+  task automatic phase_stream(int nf, int eew, int stride, string name, real bound);
     int first = ops.size();
     longint start_items;
     longint start_cycle;
     int eb = 1 << eew;
-    int vlmax = (VLENB << 3) / eb;
+    int emul_log = nf == 0 ? 3 : nf == 1 ? 2 : nf < 4 ? 1 : 0;
+    int vlmax = (VLENB << emul_log) / eb;
     real rate;
     int elements = 0;
     ready_pct = 100;
@@ -681,9 +732,9 @@ module dvl_ldal_tb #(
     cpl_pct   = 100;
     drain("before stream");
     for (int n = 0; n < 6; n++) begin
-      make_op(ops.size(), stride == 0 ? `DVL_MODE_IDXU : `DVL_MODE_STRIDE, eew, 3, 1, 0, 0, 0, vlmax, 0,
-              longint'(stride), 4096, 0, 0);
-      elements += vlmax;
+      make_op(ops.size(), stride < 0 ? `DVL_MODE_UNIT : stride == 0 ? `DVL_MODE_IDXU : `DVL_MODE_STRIDE, nf, eew,
+              emul_log, 1, 0, 0, 0, vlmax, 0, longint'(stride), 4096, 0, 0);
+      elements += vlmax * (nf + 1);
     end
     wait (item_op == first && item_slot == 0 && item_shown);
     start_items = items_taken;
@@ -714,12 +765,17 @@ module dvl_ldal_tb #(
     @(negedge clk);
     rst = 0;
 
-    phase_random(300, 0);
-    phase_random(600, 40);
-    phase_stream(2, 0, "gather32", 0.95);
-    phase_stream(3, 0, "gather64", 0.95);
-    phase_stream(2, 4, "dense32", 0.0);
-    phase_random(600, 20);
+    phase_random(300, 0, 0);
+    phase_random(600, 40, 0);
+    phase_stream(0, 2, 0, "gather32", 0.95);
+    phase_stream(0, 3, 0, "gather64", 0.95);
+    phase_stream(0, 2, 4, "dense32", 0.0);
+    phase_random(600, 20, 0);
+    phase_random(600, 0, 100);
+    phase_random(1000, 40, 60);
+    phase_stream(1, 0, -1, "segment2_e8", 0.0);
+    phase_stream(2, 2, -1, "segment3_e32", 0.0);
+    phase_stream(7, 3, 72, "segment8_e64_strided", 0.0);
 
     $display("ops %0d, traps %0d, misaligned %0d, error items %0d", ops_done, faults_seen, misaligned_seen,
              error_items);
