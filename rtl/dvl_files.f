@@ -2,6 +2,8 @@
 dvl_ram_1r1w.v
 dvl_opq.v
 dvl_agen_gen.v
+dvl_agen_rows.v
+dvl_agen_elem.v
 dvl_agen.v
 dvl_tlb_st.v
 dvl_tlb.v
@@ -11,6 +13,7 @@ dvl_ldal_word.v
 dvl_ldal_gather.v
 dvl_ldal_seg.v
 dvl_skid.v
+dvl_stb_map.v
 dvl_stb.v
 dvl_axi.v
 dvl_tlb_array.v

@@ -234,6 +234,11 @@ module dvl_top #(
   wire [           BEATS-1:0] slot_pl_beats;
   wire [         COUNT_W-1:0] slot_pl_count;
   wire [                63:6] slot_pl_vline;
+  wire [                 1:0] slot_pl_eew;
+  wire                        slot_pl_emap;
+
+  // element-map payload fields, for the tracker once it takes them
+  wire                        unused_slot_fields = &{1'b0, slot_pl_eew, slot_pl_emap};
 
   // load port requests
   wire                        ldreq_valid;
@@ -368,9 +373,8 @@ module dvl_top #(
   wire [    `DVL_CAUSE_W-1:0] st_cpl_cause;
   wire [            VL_W-1:0] st_cpl_vstart;
   wire [                63:0] st_cpl_tval;
-  wire                        st_done;
   wire                        st_wdone_valid;
-  wire [LINE_W-1:0]           st_wdone_line;
+  wire [          LINE_W-1:0] st_wdone_line;
   wire                        st_wdone_two;
 
   // write channel between stb and axi
@@ -396,9 +400,6 @@ module dvl_top #(
   wire                        ldal_idle;
   wire                        stb_idle;
   wire                        axi_idle;
-
-  // a store op's writes are all done once its completion is taken
-  assign st_done = st_cpl_valid && st_cpl_ready;
 
   assign idle = opq_idle && agen_idle && tlb_idle && trk_idle && ldal_idle && stb_idle && axi_idle;
 
@@ -606,6 +607,8 @@ module dvl_top #(
       .slot_pl_beats(slot_pl_beats),
       .slot_pl_count(slot_pl_count),
       .slot_pl_vline(slot_pl_vline),
+      .slot_pl_eew(slot_pl_eew),
+      .slot_pl_emap(slot_pl_emap),
       .ldreq_valid(ldreq_valid),
       .ldreq_ready(ldreq_ready),
       .ldreq_age(ldreq_age),
@@ -782,7 +785,6 @@ module dvl_top #(
       .s_commit_age(s_commit_age),
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
-      .st_done(st_done),
       .st_wdone_valid(st_wdone_valid),
       .st_wdone_line(st_wdone_line),
       .st_wdone_two(st_wdone_two),
