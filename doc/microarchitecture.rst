@@ -383,15 +383,18 @@ is written on its own when the next item does not start in it.
      - modes
      - data bytes of an item
    * - byte map
-     - unit-stride, fault-only-first, whole-register, mask
+     - unit-stride, fault-only-first, whole-register and mask ops, except
+       masked segment ops
      - the active bytes of the beat, at group byte elem x EB - ``ofs`` plus
        their line offset
    * - element map
-     - strided, indexed
+     - strided and indexed ops, and masked unit-stride and fault-only-first
+       segment ops
      - EEW bytes from the offset of every valid entry that lies in the beat,
        entry i at group byte (elem + i) x EB
 
-For an element map, ``dvl_ldal_gather`` takes each entry of the beat from
+ldal takes the format of an op's slots from its descriptor, by the rule in
+the table. For an element map, ``dvl_ldal_gather`` takes each entry of the beat from
 its 64-bit word of the beat, packs entry i at source byte i x EB and rotates
 the packed bytes by elem x EB. A run of eight entries spans at most 64 group
 bytes, so the entries never overlap in the source. A byte-map beat is
@@ -446,9 +449,11 @@ carried word.
 
    * - cycle
      - work
+   * - capture
+     - flat index of the first and last data element and of the faulting
+       element, and the fault offset
    * - decode
-     - segment of the first and last data element and of the faulting
-       element. The segment of flat index i is i x R >> (VL_W + 3), with R
+     - segment of each captured index. The segment of flat index i is i x R >> (VL_W + 3), with R
        = ceil(2^(VL_W + 3) / NF) from a constant table, which is exact for
        every i below 2^VL_W
    * - setup
@@ -466,8 +471,8 @@ the segment arrives, so a segment whose later line faults writes nothing.
 The segment frontier replaces the byte frontier, and masked-off segments and
 the tail of each field group are filled per field under the same rules as
 other ops. The fault point is the segment of the faulting element, and the
-trap value is the address of that element. An item takes two cycles plus
-one per step, for example 10 cycles for a 64-byte line of two fields at EEW
+trap value is the address of that element. An item takes three cycles plus
+one per step, for example 11 cycles for a 64-byte line of two fields at EEW
 = 8 in the server build.
 
 Store pass-1 record

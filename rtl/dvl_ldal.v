@@ -278,7 +278,11 @@ module dvl_ldal #(
   wire [VL_W-1:0] cur_evl = wbq_evl_reg[wbq_cur_reg*VL_W+:VL_W];
   wire [VL_W-1:0] cur_vstart = wbq_vstart_reg[wbq_cur_reg*VL_W+:VL_W];
   wire cur_squash = squashed[wbq_cur_reg];
-  wire cur_elements = cur_mode == `DVL_MODE_STRIDE || cur_mode == `DVL_MODE_IDXU || cur_mode == `DVL_MODE_IDXO;
+  wire cur_line_mode = cur_mode == `DVL_MODE_UNIT || cur_mode == `DVL_MODE_FF || cur_mode == `DVL_MODE_WHOLE
+      || cur_mode == `DVL_MODE_MASK;
+  // slot format by op, as the generator chooses it: element maps for strided and indexed ops and for
+  // masked segment ops of the contiguous modes
+  wire cur_elements = !(cur_line_mode && (wbq_vm_reg[wbq_cur_reg] || wbq_nf_reg[wbq_cur_reg*3+:3] == 3'd0));
   wire [2:0] cur_nf = wbq_nf_reg[wbq_cur_reg*3+:3];
   wire cur_segment = cur_nf != 3'd0 && cur_mode != `DVL_MODE_WHOLE;
   wire cur_empty = cur_vstart >= cur_evl;

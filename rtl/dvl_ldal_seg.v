@@ -179,7 +179,7 @@ module dvl_ldal_seg #(
     end
   endfunction
 
-  // per-item state: decode, setup, then one step a cycle through E1 and E2
+  // per-item state: capture, decode, setup, then one step a cycle through E1 and E2
   reg dec_valid_reg;
   reg setup_valid_reg;
   reg [VL_W-1:0] front_reg;
@@ -199,12 +199,40 @@ module dvl_ldal_seg #(
   wire [VL_W-1:0] front = fresh ? vstart : front_reg;
   wire [7:0] held = fresh ? 8'd0 : hold_valid_reg;
 
+  // capture: flat bounds of the item, registered ahead of the products to keep the beat decode and the
+  // multiplier in separate cycles
+  reg cap_valid_reg;
+  reg [VL_W-1:0] cap_first_reg;
+  reg [VL_W-1:0] cap_end_reg;
+  reg [VL_W-1:0] cap_fault_reg;
+  reg [5:0] cap_fault_ofs_reg;
+  reg cap_live_reg;
+  reg cap_faults_reg;
+  reg cap_op_end_reg;
+  reg [VL_W-1:0] cap_front_reg;
+  reg [7:0] cap_held_reg;
+
+  wire cap_go = item_valid && !cap_valid_reg;
+
+  always @(posedge clk) begin
+    if (cap_go) begin
+      cap_first_reg <= first_flat;
+      cap_end_reg <= last_flat + {{VL_W - 1{1'b0}}, 1'b1};
+      cap_fault_reg <= fault_flat;
+      cap_fault_ofs_reg <= fault_ofs;
+      cap_live_reg <= item_live;
+      cap_faults_reg <= item_fault;
+      cap_op_end_reg <= op_end;
+      cap_front_reg <= front;
+      cap_held_reg <= held;
+    end
+  end
+
   // decode: segment bounds of the item
   wire [SHIFT:0] recip = reciprocal(nf);
-  wire [VL_W-1:0] end_flat = last_flat + {{VL_W - 1{1'b0}}, 1'b1};
-  wire [VL_W+SHIFT:0] first_product = {{SHIFT + 1{1'b0}}, first_flat} * {{VL_W{1'b0}}, recip};
-  wire [VL_W+SHIFT:0] end_product = {{SHIFT + 1{1'b0}}, end_flat} * {{VL_W{1'b0}}, recip};
-  wire [VL_W+SHIFT:0] k_product = {{SHIFT + 1{1'b0}}, fault_flat} * {{VL_W{1'b0}}, recip};
+  wire [VL_W+SHIFT:0] first_product = {{SHIFT + 1{1'b0}}, cap_first_reg} * {{VL_W{1'b0}}, recip};
+  wire [VL_W+SHIFT:0] end_product = {{SHIFT + 1{1'b0}}, cap_end_reg} * {{VL_W{1'b0}}, recip};
+  wire [VL_W+SHIFT:0] k_product = {{SHIFT + 1{1'b0}}, cap_fault_reg} * {{VL_W{1'b0}}, recip};
   wire [VL_W-1:0] first_seg = first_product[SHIFT+:VL_W];
   wire [VL_W-1:0] end_seg = end_product[SHIFT+:VL_W];
   wire [VL_W-1:0] k_seg = k_product[SHIFT+:VL_W];
@@ -212,19 +240,20 @@ module dvl_ldal_seg #(
   wire unused_products = &{1'b0, first_product[SHIFT-1:0], first_product[VL_W+SHIFT],
       end_product[SHIFT-1:0], end_product[VL_W+SHIFT], k_product[SHIFT-1:0], k_product[VL_W+SHIFT],
       hold_shifted[511:64]};
-  wire dec_go = item_valid && !dec_valid_reg;
+  wire dec_go = cap_valid_reg && !dec_valid_reg;
 
   always @(posedge clk) begin
     if (dec_go) begin
-      d_front_reg <= front;
+      d_front_reg <= cap_front_reg;
       d_k_reg <= k_seg;
-      d_k_ofs_reg <= fault_ofs;
-      d_fault_reg <= item_fault;
-      d_live_reg <= item_live && !item_fault;
-      d_end_reg <= op_end && !item_fault && !empty;
-      d_lo_reg <= !item_live ? (item_fault ? k_seg : front) : (held != 8'd0) ? front : first_seg;
-      d_hi_reg <= item_fault ? k_seg : item_live ? end_seg : front;
-      d_held_reg <= held;
+      d_k_ofs_reg <= cap_fault_ofs_reg;
+      d_fault_reg <= cap_faults_reg;
+      d_live_reg <= cap_live_reg && !cap_faults_reg;
+      d_end_reg <= cap_op_end_reg && !cap_faults_reg && !empty;
+      d_lo_reg <= !cap_live_reg ? (cap_faults_reg ? k_seg : cap_front_reg)
+          : (cap_held_reg != 8'd0) ? cap_front_reg : first_seg;
+      d_hi_reg <= cap_faults_reg ? k_seg : cap_live_reg ? end_seg : cap_front_reg;
+      d_held_reg <= cap_held_reg;
     end
   end
 
@@ -246,7 +275,7 @@ module dvl_ldal_seg #(
   wire [D_W-1:0] elem_wide = {2'b00, elem};
   wire [D_W-1:0] lo_flat = times_fields(d_lo_reg, nf);
   wire [D_W-1:0] hi_flat = times_fields(d_hi_reg, nf);
-  wire [D_W-1:0] last_wide = {2'b00, last_flat} + {{D_W - 1{1'b0}}, 1'b1};
+  wire [D_W-1:0] last_wide = {2'b00, cap_end_reg};
   wire setup_go = dec_valid_reg && !setup_valid_reg;
   wire has_data = d_hi_reg > d_lo_reg;
   wire ma_gap = fill_ma && d_lo_reg > d_front_reg;
@@ -320,12 +349,14 @@ module dvl_ldal_seg #(
 
   always @(posedge clk) begin
     if (rst || !item_valid || item_done) begin
+      cap_valid_reg <= 1'b0;
       dec_valid_reg <= 1'b0;
       setup_valid_reg <= 1'b0;
       sub_left_reg <= 1'b0;
       hold_left_reg <= 1'b0;
       e2_valid_reg <= 1'b0;
     end else begin
+      if (cap_go) cap_valid_reg <= 1'b1;
       if (dec_go) dec_valid_reg <= 1'b1;
       if (setup_go) begin
         setup_valid_reg <= 1'b1;

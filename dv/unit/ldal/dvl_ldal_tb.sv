@@ -245,7 +245,7 @@ module dvl_ldal_tb #(
     int eb = 1 << eew;
     int fields = nf + 1;
     int flats = evl * fields;
-    bit bytemap = mode == `DVL_MODE_UNIT;
+    bit bytemap = mode == `DVL_MODE_UNIT && (vm || nf == 0);
     int last_beat;
     bit active[];
     longint addr[];
