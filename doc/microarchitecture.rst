@@ -316,7 +316,10 @@ Otherwise the gather slot keeps the rest of the run, starting at the
 repeating element, and the buffer is written. An END or FAULT line never
 joins. An indexed store with repeated addresses therefore ends a transaction
 at each repeat, and the transaction records its first active element and
-that element's virtual address for the AXI error report.
+that element's virtual address for the AXI error report. The join decision
+is registered and acted on only when neither the gather slot nor the line
+buffer changed in the cycle before, which keeps it off the ``sp_ready`` and
+AW paths at the cost of one cycle per transaction.
 
 Non-idempotent lines are written one element per transaction. A cursor walks
 the elements of the line in element order: by line offset for a byte map, and

@@ -405,16 +405,27 @@ module dvl_stb #(
 
   wire join_open = gat_valid_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg && lb_live
       && !lb_ni_reg && !lb_aw_done_reg && gat_age_reg == lb_age_reg && gat_line_reg == lb_line_reg;
-  wire gat_join = join_open && (gat_emap_reg ? join_ent != {RUN_MAX{1'b0}}
+  wire join_now = join_open && (gat_emap_reg ? join_ent != {RUN_MAX{1'b0}}
       : (gat_strb_reg & lb_map_reg) == 64'd0);
-  wire join_all = !gat_emap_reg || gat_ent_hit == {RUN_MAX{1'b0}};
-  wire [63:0] merge_strb = gat_emap_reg ? join_strb : gat_strb_reg;
-  wire lb_next_known = lb_last_reg || lb_ni_reg || (gat_valid_reg && !gat_join);
+  wire join_all_now = !gat_emap_reg || gat_ent_hit == {RUN_MAX{1'b0}};
+
+  // the decision is registered to keep it off the sp_ready and AW paths, and it is used only when
+  // nothing it depends on changed in the cycle before
+  reg join_fresh_reg;
+  reg join_reg;
+  reg join_all_reg;
+  reg [RUN_MAX-1:0] join_ent_reg;
+  reg [63:0] merge_strb_reg;
+  reg [2:0] rest_index_reg;
+
+  wire gat_join = join_fresh_reg && join_reg;
+  wire [63:0] merge_strb = merge_strb_reg;
+  wire lb_next_known = lb_last_reg || lb_ni_reg || (gat_valid_reg && join_fresh_reg && !join_reg);
 
   wire gat_move = gat_done && !lb_valid_reg;
   wire gat_merge = gat_done && gat_join;
-  wire gat_split = gat_merge && !join_all;
-  assign gat_leave = gat_move || (gat_merge && join_all);
+  wire gat_split = gat_merge && !join_all_reg;
+  assign gat_leave = gat_move || (gat_merge && join_all_reg);
 
   // element bytes at the cursor
   reg [7:0] eew_ones;
@@ -565,7 +576,11 @@ module dvl_stb #(
       txn_valid_reg <= 1'b0;
       cpl_valid_reg <= 1'b0;
       stop_valid_reg <= 1'b0;
+      join_fresh_reg <= 1'b0;
     end else begin
+      join_fresh_reg <= !(sp_take || gat_leave || gat_split || gat_squash || cpl_set || lb_squash
+          || lb_done_live || lb_close || aw_take || w_take);
+
       // row reads in flight, the held request included
       case ({
         rq_load, m_lrdd_rvalid
@@ -648,12 +663,18 @@ module dvl_stb #(
 
     // the rest of a split run starts at its first repeating element
     if (gat_split) begin
-      gat_elem_reg <= gat_base_reg + {{VL_W - 3{1'b0}}, rest_index};
-      gat_vaddr_reg <= {gat_vaddr_reg[63:6], gat_ent_ofs_reg[rest_index*6+:6]};
-      gat_ent_reg <= rest_index;
-      gat_strb_reg <= gat_strb_reg & ~join_strb;
-      gat_ent_valid_reg <= gat_ent_valid_reg & ~join_ent;
+      gat_elem_reg <= gat_base_reg + {{VL_W - 3{1'b0}}, rest_index_reg};
+      gat_vaddr_reg <= {gat_vaddr_reg[63:6], gat_ent_ofs_reg[rest_index_reg*6+:6]};
+      gat_ent_reg <= rest_index_reg;
+      gat_strb_reg <= gat_strb_reg & ~merge_strb_reg;
+      gat_ent_valid_reg <= gat_ent_valid_reg & ~join_ent_reg;
     end
+
+    join_reg <= join_now;
+    join_all_reg <= join_all_now;
+    join_ent_reg <= join_ent;
+    merge_strb_reg <= gat_emap_reg ? join_strb : gat_strb_reg;
+    rest_index_reg <= rest_index;
 
     if (rq_load) begin
       rq_preg_reg <= req_preg;
@@ -684,7 +705,7 @@ module dvl_stb #(
       lb_cur_elem_reg <= gat_elem_reg;
     end else begin
       if (gat_merge) begin
-        if (join_all) lb_last_reg <= gat_last_reg;
+        if (join_all_reg) lb_last_reg <= gat_last_reg;
         lb_map_reg <= lb_map_reg | merge_strb;
         for (i = 0; i < 64; i = i + 1) begin
           if (merge_strb[i]) lb_data_reg[i*8+:8] <= line_data[i*8+:8];
