@@ -2,12 +2,15 @@
 dvl_ram_1r1w.v
 dvl_opq.v
 dvl_agen_gen.v
+dvl_agen_rows.v
+dvl_agen_elem.v
 dvl_agen.v
 dvl_tlb_st.v
 dvl_tlb.v
 dvl_trk.v
 dvl_ldal.v
 dvl_ldal_word.v
+dvl_ldal_gather.v
 dvl_skid.v
 dvl_stb_map.v
 dvl_stb.v

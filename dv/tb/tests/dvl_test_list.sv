@@ -55,6 +55,22 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.straddle = name == "seg_straddle";
       test = t;
     end
+    "us_fault": begin
+      dvl_test_seg_fault t = new();
+      t.forms = '{FORM_UNIT};
+      t.nf_min = 1;
+      t.nf_max = 1;
+      t.rounds = 8;
+      test = t;
+    end
+    "elem_fault": begin
+      dvl_test_seg_fault t = new();
+      t.forms = '{FORM_STRIDE, FORM_INDEX};
+      t.nf_min = 1;
+      t.nf_max = 1;
+      t.rounds = 4;
+      test = t;
+    end
     "whole_mask_fault": begin
       dvl_test_whole_mask_fault t = new();
       test = t;
@@ -68,8 +84,17 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_ni_order t = new();
       test = t;
     end
-    "random_faults": begin
+    "decerr_reload": begin
+      dvl_test_decerr_reload t = new();
+      test = t;
+    end
+    "attr_table": begin
+      dvl_test_attr_table t = new();
+      test = t;
+    end
+    "random_faults", "random_faults_contiguous": begin
       dvl_test_random_faults t = new();
+      t.contiguous_only = name == "random_faults_contiguous";
       test = t;
     end
     "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin
@@ -86,6 +111,64 @@ function automatic dvl_test_base dvl_make_test(string name);
     end
     "perf_store": begin
       dvl_test_perf_store t = new();
+      test = t;
+    end
+    "walk_access", "fault_unit", "fault_stride", "fault_index": begin
+      dvl_test_class_fault t = new();
+      t.walk_only = name == "walk_access";
+      if (name == "fault_stride") begin
+        t.classes.push_back(FAULT_CLASS_STRIDE_UP);
+        t.classes.push_back(FAULT_CLASS_STRIDE_DOWN);
+        t.classes.push_back(FAULT_CLASS_STRIDE_ZERO);
+      end else if (name == "fault_index") begin
+        t.classes.push_back(FAULT_CLASS_INDEX_ORDERED);
+        t.classes.push_back(FAULT_CLASS_INDEX_UNORDERED);
+      end else t.classes.push_back(FAULT_CLASS_UNIT);
+      test = t;
+    end
+    "sfence_walk": begin
+      dvl_test_sfence_walk t = new();
+      test = t;
+    end
+    "asid_switch": begin
+      dvl_test_asid_switch t = new();
+      test = t;
+    end
+    "flush_decerr": begin
+      dvl_test_flush_decerr t = new();
+      test = t;
+    end
+    "walk_order": begin
+      dvl_test_walk_order t = new();
+      test = t;
+    end
+    "alias": begin
+      dvl_test_alias t = new();
+      test = t;
+    end
+    "superpage": begin
+      dvl_test_superpage t = new();
+      test = t;
+    end
+    "prefetch_fault": begin
+      dvl_test_prefetch_fault t = new();
+      test = t;
+    end
+    "gather_line": begin
+      dvl_test_gather_line t = new();
+      test = t;
+    end
+    "index_repeat": begin
+      dvl_test_index_repeat t = new();
+      test = t;
+    end
+    "flush_contiguous", "flush_mix": begin
+      dvl_test_flush_storm t = new();
+      t.contiguous_only = name == "flush_contiguous";
+      test = t;
+    end
+    "drain_decerr": begin
+      dvl_test_drain_decerr t = new();
       test = t;
     end
     default: return null;

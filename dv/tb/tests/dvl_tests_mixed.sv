@@ -213,9 +213,9 @@ class dvl_test_fault_base extends dvl_test_base;
     beat = env.cfg.beat_bytes();
     target = k;
 
-    // target offset inside F, off the page start only for axi errors
+    // target offset inside F, off the page start only for axi errors outside a straddle
     offset = 0;
-    if (kind == PLACE_AXI && env.rng.chance(50)) offset = u64_t'(env.rng.range(0, 4096 / beat - 1) * beat);
+    if (kind == PLACE_AXI && field == 0 && env.rng.chance(50)) offset = u64_t'(env.rng.range(0, 4096 / beat - 1) * beat);
 
     // distance from the base to the target
     stride = 0;
@@ -318,39 +318,46 @@ class dvl_test_fault_base extends dvl_test_base;
   endfunction
 endclass
 
-// every segment form with 2 to 8 fields, masked and unmasked, loads and stores, faults on the
-// first, the last and lane-boundary segments; straddle puts the faulting field past a page start
+// faults on the first, the last and lane-boundary elements (segments) of the given forms and
+// field counts, masked and unmasked, loads and stores; straddle puts the faulting field past a
+// page start, so the segment straddles the faulting page
 class dvl_test_seg_fault extends dvl_test_fault_base;
   bit straddle;
+  dvl_form_e forms[$];
+  int nf_min = 2;
+  int nf_max = 8;
+  int rounds = 1;
 
   virtual function void configure(dvl_env env);
     dvl_op_item item;
     int k;
     int field;
     int turn;
-    int nf;
     bit store;
-    dvl_form_e form;
     dvl_place_e kind;
     apply_plusargs();
     setup(env);
     mild_backpressure(env);
+    if (forms.size() == 0) forms = '{FORM_UNIT, FORM_STRIDE, FORM_INDEX};
     turn = env.rng.range(0, PLACE_KINDS - 1);
-    for (int f = 0; f < 3; f++)
-      for (nf = 2; nf <= 8; nf++)
-        for (int s = 0; s < 2; s++)
-          for (int which = 0; which < 3; which++) begin
-            form = dvl_form_e'(f);
-            store = s == 1;
-            item = make_op(env, form, store, nf, env.rng.chance(50), form == FORM_UNIT && env.rng.chance(30));
-            k = position(env, item.op, which);
-            if (k < 0) continue;
-            kind = next_kind(env, turn);
-            if (straddle && kind == PLACE_NONE) kind = PLACE_PAGE;
-            field = straddle ? env.rng.range(1, nf - 1) : (env.rng.chance(50) ? 0 : env.rng.range(0, nf - 1));
-            place(env, item, k, field, kind, which == 0);
-            env.add(item);
-          end
+    for (int round = 0; round < rounds; round++)
+      foreach (forms[f])
+        for (int nf = nf_min; nf <= nf_max; nf++)
+          for (int s = 0; s < 2; s++)
+            for (int which = 0; which < 3; which++) begin
+              store = s == 1;
+              item = make_op(env, forms[f], store, nf, env.rng.chance(50),
+                             forms[f] == FORM_UNIT && env.rng.chance(30));
+              k = position(env, item.op, which);
+              if (k < 0) continue;
+              kind = next_kind(env, turn);
+              if (straddle && kind == PLACE_NONE) kind = PLACE_PAGE;
+              if (nf == 1) field = 0;
+              else if (straddle) field = env.rng.range(1, nf - 1);
+              else field = env.rng.chance(50) ? 0 : env.rng.range(0, nf - 1);
+              place(env, item, k, field, kind, which == 0);
+              env.add(item);
+            end
   endfunction
 endclass
 
@@ -572,7 +579,8 @@ class dvl_test_ni_order extends dvl_test_fault_base;
 endclass
 
 // random ops of every class over a window with unmapped, no-access, non-idempotent and erroring
-// pages, with flushes, fences and attribute table writes between ops
+// pages, with flushes, fences and attribute table writes between ops; the contiguous variant keeps
+// to unit-stride, whole-register, mask and fault-only-first ops and leaves out device memory
 class dvl_test_random_faults extends dvl_test_random_mix;
   localparam u64_t ACCESS_PA = 64'h6000_0000;
   localparam u64_t NI_PA = 64'h7000_0000;
@@ -635,21 +643,28 @@ class dvl_test_random_faults extends dvl_test_random_mix;
     env.knobs.flush_permille = 4;
     env.knobs.sfence_after_flush_pct = 25;
     program_region(env, 0, ACCESS_PA, 24, 0, 1, 1, 1);
-    program_region(env, 1, NI_PA, 24, 1, 0, 0, 1);
+    program_region(env, 1, NI_PA, 24, !contiguous_only, 0, 0, 1);
 
     gen = new(env.cfg);
     gen.add_window(region_va, region_va + u64_t'(region_bytes));
-    gen.segment_pct = 15;
+    gen.segment_pct = contiguous_only ? 0 : 15;
     gen.misalign_pct = 2;
     gen.index_max = 16 * 1024;
     for (int i = 0; i < op_count; i++) begin
       // a table write now and then over one ordinary page: it turns device memory or no-load
       if (i % 200 == 199) begin
         pa = good[env.rng.range(0, good.size() - 1)];
-        program_region(env, 2, pa, 12, env.rng.chance(50), env.rng.chance(30), env.rng.chance(30),
-                       env.rng.chance(70));
+        program_region(env, 2, pa, 12, !contiguous_only && env.rng.chance(50), env.rng.chance(30),
+                       env.rng.chance(30), env.rng.chance(70));
       end
       kind = dvl_op_kind_e'(env.rng.range(0, 7));
+      if (contiguous_only)
+        case (env.rng.range(0, 3))
+          0: kind = DVL_OP_UNIT;
+          1: kind = DVL_OP_WHOLE;
+          2: kind = DVL_OP_MASK;
+          default: kind = DVL_OP_FF;
+        endcase
       op = null;
       for (int attempt = 0; attempt < 20 && op == null; attempt++) op = gen.gen(kind, env.rng.chance(40));
       if (op == null) continue;
@@ -660,5 +675,116 @@ class dvl_test_random_faults extends dvl_test_random_mix;
       op.v0 = -1;
       env.add(item);
     end
+  endfunction
+endclass
+
+// attribute table writes between ops: no-load and no-store regions of every size, unaligned bases,
+// disabled regions, and bare mode; each write flushes the tlb, so the next op sees the new bits
+class dvl_test_attr_table extends dvl_test_fault_base;
+  virtual function void configure(dvl_env env);
+    u64_t va[8];
+    u64_t pa[8];
+    u64_t base;
+    dvl_uop op;
+    dvl_op_item step;
+    int page;
+    int region;
+    int size;
+    int eew;
+    int vl;
+    bit bare;
+    apply_plusargs();
+    setup(env);
+    mild_backpressure(env);
+    foreach (va[n]) begin
+      va[n] = next_va + (u64_t'(n) << 12);
+      pa[n] = good_page();
+      pt.map(va[n], pa[n], 0, FLAGS_RW);
+    end
+    next_va += 64'h9000;
+
+    for (int round = 0; round < op_count / 6; round++) begin
+      page = env.rng.range(0, 7);
+      region = env.rng.range(1, 7);
+      case (env.rng.range(0, 5))
+        0: size = env.rng.range(0, 12);
+        1: size = 13;
+        2: size = env.rng.range(14, 30);
+        3: size = env.rng.range(48, 63);
+        default: size = 12;
+      endcase
+      // a base inside the page, or for larger regions one whose block may or may not hold it
+      base = pa[page] + u64_t'(env.rng.range(0, 4095));
+      if (size > 12 && size < 48 && env.rng.chance(50)) base = base + (u64_t'(env.rng.range(1, 255)) << size);
+      program_region(env, region, base, size, 0, env.rng.chance(60), env.rng.chance(60), env.rng.chance(85));
+
+      // bare mode now and then, where the table is checked on the physical address itself
+      bare = env.rng.chance(15);
+      if (bare) begin
+        step = new();
+        step.kind = ITEM_CSR;
+        step.satp_mode = 4'd0;
+        step.priv = 2'd1;
+        env.add(step);
+      end
+
+      for (int n = 0; n < 6; n++) begin
+        eew = 8 << env.rng.range(0, 3);
+        op = unit_op(n % 2 == 1, eew, eew, 3, 0, 0, 0);
+        vl = env.rng.range(1, dvl_op_util::vlmax(op, env.cfg.vlen) < 64 ? dvl_op_util::vlmax(op, env.cfg.vlen) : 64);
+        op.vl = vl;
+        target = env.rng.chance(75) ? page : env.rng.range(0, 7);
+        op.rs1 = (bare ? pa[target] : va[target]) + (u64_t'(env.rng.range(0, 4096 - vl * eew / 8)) & ~u64_t'(eew / 8 - 1));
+        env.add(item_of(op));
+      end
+
+      if (bare) begin
+        step = new();
+        step.kind = ITEM_CSR;
+        step.satp_mode = 4'd8;
+        step.root_ppn = pt.root_ppn();
+        step.asid = env.xcfg.asid;
+        step.priv = 2'd1;
+        env.add(step);
+      end
+    end
+  endfunction
+endclass
+
+// a load whose read of line x stalls on a DECERR beat is flushed; a younger load of x must not take
+// that read's error and reads the line again once it has ended
+class dvl_test_decerr_reload extends dvl_test_base;
+  virtual function void configure(dvl_env env);
+    u64_t line;
+    dvl_op_item item;
+    dvl_uop op;
+    apply_plusargs();
+    use_bare(env, 64'h0600_0000 + (u64_t'(env.rng.range(0, 255)) << 12), 4096, 1);
+    no_backpressure(env);
+    env.knobs.rd_lat_min = 8;
+    env.knobs.rd_lat_max = 8;
+    env.knobs.stall_line_en = 1;
+    env.knobs.stall_from_beat = 0;
+    env.knobs.stall_max_cycles = 400;
+    env.knobs.stall_error_once = 1;
+    line = region_va + (u64_t'(env.rng.range(4, 60)) << 6);
+    env.knobs.stall_line = line;
+    env.errs.resp[line + u64_t'(env.rng.range(0, env.cfg.beat_bytes() < 64 ? 64 / env.cfg.beat_bytes() - 1 : 0) *
+                                 env.cfg.beat_bytes())] = env.rng.chance(50) ? 2'b11 : 2'b10;
+
+    op = unit_op(0, 8, 8, 3, 64, 0, line);
+    item = item_of(op);
+    item.flush_on_stall = 1;
+    env.add(item);
+    for (int n = 0; n < 4; n++) begin
+      op = unit_op(0, 8 << (n % 4), 8 << (n % 4), 3, 0, 0, line);
+      op.vl = env.rng.range(1, 64 / (dvl_op_util::width_eew(op.width) / 8));
+      if (op.vl > dvl_op_util::vlmax(op, env.cfg.vlen)) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+      env.add(item_of(op));
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    if (!env.stall_hit) env.fail("flush_decerr: the read of the flushed load was never stalled");
   endfunction
 endclass
