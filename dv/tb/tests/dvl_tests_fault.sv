@@ -63,11 +63,6 @@ class dvl_test_window_base extends dvl_test_base;
     return (((pte >> 10) & 64'h0fff_ffff_ffff) << 12) | (va & 64'hfff);
   endfunction
 
-  function bit [1:0] error_resp();
-    variant++;
-    return variant % 2 ? 2'b10 : 2'b11;
-  endfunction
-
   // a translation fault on page va: unmapped or without A, or a walker access fault from a pte
   // read error or a leaf ppn beyond PA_W
   function void fault_page(dvl_env env, u64_t va, dvl_fault_kind_e kind);
@@ -661,7 +656,9 @@ class dvl_test_walk_order extends dvl_test_corner_base;
              reversed, first_pages.size(), ctl.most_outstanding);
     if (ctl.most_outstanding > 1 && reversed == 0)
       env.fail("walk_order: no round had the later page's walk answered first");
-    super.final_check(env);
+    if (env.traps + env.trims != planned_faults)
+      env.fail($sformatf("walk_order: %0d traps and trims, %0d faults planned", env.traps + env.trims,
+                         planned_faults));
   endfunction
 endclass
 
