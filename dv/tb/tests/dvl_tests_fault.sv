@@ -406,6 +406,12 @@ class dvl_test_corner_base extends dvl_test_window_base;
     env.add(item);
   endfunction
 
+  // vl cut to vlmax, so fixed lengths stay legal in the small builds
+  function dvl_uop fit(dvl_env env, dvl_uop op);
+    if (op.vl > dvl_op_util::vlmax(op, env.cfg.vlen)) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+    return op;
+  endfunction
+
   // a byte load of up to bytes, cut to vlmax
   function dvl_uop line_load(dvl_env env, u64_t va, int bytes);
     dvl_uop op;
@@ -458,7 +464,7 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
       endcase
       add_action(env, round, 1);
       env.add(item_of(line_load(env, va, 256)));
-      item = item_of(unit_op(1, 32, 32, 1, 16, 0, va + 64'h400));
+      item = item_of(fit(env, unit_op(1, 32, 32, 1, 16, 0, va + 64'h400)));
       env.add(item);
       env.add(item_of(line_load(env, va + 64'h3f0, 96)));
     end
@@ -588,7 +594,7 @@ class dvl_test_flush_decerr extends dvl_test_corner_base;
       env.add(item);
       add_action(env, round, 1);
       env.add(item_of(line_load(env, line, 64)));
-      env.add(item_of(unit_op(0, 32, 32, 0, 4, 0, line + 64'h20)));
+      env.add(item_of(fit(env, unit_op(0, 32, 32, 0, 4, 0, line + 64'h20))));
     end
   endfunction
 
@@ -720,7 +726,7 @@ class dvl_test_superpage extends dvl_test_corner_base;
     add_action(env, 1, 0);
     for (int page = 0; page < 8; page++) begin
       env.add(item_of(line_load(env, region + (u64_t'(page) << 12) + 64'h200, 512)));
-      env.add(item_of(unit_op(1, 64, 64, 0, 4, 0, region + (u64_t'(page) << 12) + 64'h600)));
+      env.add(item_of(fit(env, unit_op(1, 64, 64, 0, 4, 0, region + (u64_t'(page) << 12) + 64'h600))));
     end
     for (int page = 0; page < 8; page++) env.add(item_of(line_load(env, region + (u64_t'(page) << 12) + 64'h600, 64)));
   endfunction
@@ -869,7 +875,7 @@ class dvl_test_prefetch_fault extends dvl_test_corner_base;
       add_drain(env);
       add_action(env, round, 0);
       env.add(item_of(line_load(env, page_va + 64'h1000 + u64_t'(64 * env.rng.range(0, 56)), 256)));
-      env.add(item_of(unit_op(1, 64, 64, 0, 2, 0, page_va + 64'h1800)));
+      env.add(item_of(fit(env, unit_op(1, 64, 64, 0, 2, 0, page_va + 64'h1800))));
     end
   endfunction
 
