@@ -25,7 +25,8 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        older op has completed, flushes at random ages (never past a
        committed op) and sends SFENCE.VMA after some flushes, flushes every
        younger op after a trap, and changes the translation CSRs only while
-       ``idle`` is high
+       ``idle`` is high. It also writes the attribute table over APB while
+       the unit is idle and reads each register back
    * - lane register files
      - row reads on ports A and D with random ready and response latency,
        lane writes with random ready
@@ -37,9 +38,8 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        walk that read the table before software changed it)
    * - AXI4 memory
      - reorders read responses across IDs, stalls every channel, returns
-       SLVERR or DECERR by beat address, and has a fixed-latency mode (60
-       cycles from the AR handshake to the first R beat, one beat a cycle)
-       for the performance tests
+       SLVERR or DECERR by beat address, and has a fixed-latency mode for
+       the performance tests (see `Performance`_)
 
 Every model starts from random contents, and the RTL starts from random
 flop values (``+verilator+rand+reset+2``) before its reset.
@@ -59,6 +59,11 @@ where the leaf PPN lies beyond PA_W. The scoreboard (``dv/tb/ref/dvl_scoreboard.
   after commit, in program order per address, and that a squashed store
   writes nothing;
 * that no two outstanding reads hold the same line;
+* that every access to a region the attribute table marks non-idempotent
+  is the model's next one in program order, is a single element with
+  ``ARCACHE`` or ``AWCACHE`` 0000, comes after the op's commit, and that no
+  two such reads are outstanding together (reads are checked at the AR
+  handshake);
 * at the end of the test, the whole memory image and register file.
 
 ``dv/checkers/dvl_port_checker.sv`` checks the top-level ports: handshake
@@ -173,6 +178,48 @@ reported but do not fail the target.
        backpressure
    * - ``random_mix``
      - 2,000 generated ops of every class
+   * - ``us_fault``, ``elem_fault``
+     - unit-stride (with fault-only-first), strided and indexed loads and
+       stores, masked and unmasked, with a page fault (no mapping or a
+       clear A bit), an access fault (a physical page beyond PA_W or a
+       no-load or no-store region) or an AXI error placed on the first
+       active, the last or a lane-word, row or register boundary element
+   * - ``seg_fault``
+     - the same faults for unit-stride, strided and indexed segment ops with
+       2 to 8 fields, on any field of the chosen segment
+   * - ``seg_straddle``
+     - segments whose faulting field is the first on a new page, so the
+       segment straddles the faulting page, loads and stores; an AXI error
+       there checks that a store writes the first part and then traps
+   * - ``whole_mask_fault``
+     - whole-register and mask loads and stores with the same faults
+   * - ``ff_resume``, ``ff_resume_seg``
+     - fault-only-first loads trimmed at k > 0 and trapping at k = 0, also
+       from vstart = k, and ops of every class that trap at k and then run
+       again from vstart = k once the page is mapped or the error removed
+       (``ff_resume_seg`` for segment, strided and indexed ops)
+   * - ``ni_order``
+     - non-idempotent regions: a strided load whose element 0 misses the
+       TLB (or has no mapping) while the later ones hit, indexed loads and
+       stores with repeated indices, an SLVERR or DECERR on a middle element,
+       unit-stride and segment loads and stores, all with commits held back
+   * - ``attr_table``
+     - attribute table writes between unit-stride loads and stores:
+       no-load and no-store regions of sizes below 12, 12 to 30 and above
+       47 bits, bases off the region boundary, disabled regions, and Bare
+       mode now and then. Each write must flush the TLB, so the next op
+       sees the new bits
+   * - ``decerr_reload``
+     - a load whose read returns DECERR is held in memory and flushed, and
+       younger loads of the same line, whose own reads return OKAY, must
+       not take that read's error
+   * - ``random_faults``
+     - 2,000 generated ops of every class over pages that page fault, lack
+       the A bit, lie in no-load and no-store or non-idempotent regions or
+       return AXI errors, with flushes, fences and an attribute table write
+       every 200 ops. ``random_faults_contiguous`` keeps to unit-stride,
+       whole-register, mask and fault-only-first ops and leaves device
+       memory out
    * - ``unit_tlb``
      - the TLB alone against an independent Sv39/Sv48 translation model:
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
@@ -184,18 +231,86 @@ reported but do not fail the target.
        after a store completion, a flush and a cancellation, every buffer
        busy while a tracker is free, reordered and interleaved reads with
        error beats, a reset in mid-traffic
+   * - ``drain_decerr``
+     - eight rounds of a store draining while the only read in flight is
+       held in memory for 1,500 cycles and then returns DECERR. The store
+       must finish before the read is released in every round where the
+       read was issued before the store had drained, and that must happen
+       in at least half of the rounds
    * - ``cases``
      - the bare-metal programs run on QEMU (see `Reference programs`_), one
        op at a time from the memory and registers QEMU started with; seeds 3
        and 4 run the segment program alone
-   * - ``perf_stream``, ``perf_stream_misaligned``, ``perf_stream_4k``
-     - LMUL=8 unit-stride load streams at a fixed 60-cycle latency, line
-       aligned, off a line boundary, and over 4 KB pages past the TLB reach
-       with 40-cycle walks (``make perf``)
+   * - ``perf_*``
+     - the performance tests (see `Performance`_)
 
-The shipped builds run every test. The CI extremes (``x_small``,
-``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load`` and
-``us_store`` runs and the unit testbenches.
+The shipped builds run every test, and ``make test`` also runs the
+performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
+``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
+the unit testbenches.
+
+Performance
+-----------
+
+The performance tests run the AXI memory in its fixed-latency mode: the
+first R beat of a read comes 60 cycles after its AR handshake and the beats
+follow one a cycle, the B of a write comes 60 cycles after its last W beat,
+and no channel or lane port stalls. Walks take 40 cycles. Each test prints a
+``PERF`` line with its figure and target, fails when the figure is below the
+target of its build, and prints where the cycles went as seen at the ports
+(reads issued per cycle, the mean and peak reads outstanding, walks, lane
+bytes and writes). ``make test`` and ``make perf`` collect the ``PERF``
+lines in ``build/perf/results.txt``.
+
+A rate is counted over a window from the first to the last R beat of the
+measured stream, both cycles included, and a stream has at least 64 ops.
+Load bandwidth is the R beats in the window divided by its length. A gather
+rate is the active elements of the stream divided by the same window. The
+store drain counts the bytes whose strobe is high from the first to the
+last W beat. A test that needs a translation before it measures first runs
+a one-element load, and counting starts once that load has drained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stream
+     - target (server, edge)
+   * - ``perf_stream``
+     - 64 ``vle64.v`` at LMUL=8 and vl = VLMAX over consecutive lines in
+       a 1 GB page, line-aligned base
+     - 90% of the port
+   * - ``perf_stream_misaligned``
+     - the same from a base 24 bytes past a line start
+     - 90% of the port
+   * - ``perf_stream_4k``
+     - the same over 4 KB pages, 25% longer than the TLB reach, so every
+       new page misses
+     - 90% of the port
+   * - ``perf_gather``
+     - 64 ``vluxei32.v`` (LMUL=8) or ``vluxei64.v`` (LMUL=4), chosen per
+       op, at SEW = 32, unmasked with vl = VLMAX. Offsets are uniform over
+       a 1 MiB window on 4-byte boundaries, and the window lies in one
+       2 MB page that is walked before counting starts
+     - 0.8 and 0.2 elements per cycle
+   * - ``perf_gather_miss``
+     - the same, with one element at a random position in every 16
+       consecutive elements of the stream sent to a 4 KB page of its own.
+       These pages are 16 KB apart, so no two share a TLB sector, and each
+       of them walks
+     - 0.6 and 0.15 elements per cycle
+   * - ``perf_gather_store``
+     - ``perf_gather`` with a ``vse32.v`` at LMUL=1 and vl = VLMAX to the
+       other half of the 2 MB page after every eighth gather
+     - none
+   * - ``perf_store``
+     - 64 ``vse64.v`` at LMUL=8 and vl = VLMAX over consecutive lines
+     - none
+
+The gather tests also check that exactly four lane bytes were written per
+element, and the missing-element test that at least one walk was made per
+element placed to miss.
 
 Reference programs
 ------------------
@@ -387,8 +502,8 @@ there.
 Not yet covered
 ---------------
 
-Strided, indexed and segment access and non-idempotent regions are not
-built, so ``no_access``, ``random_mix``, ``fault_stride``, ``fault_index``,
-``gather_line``, ``index_repeat`` and ``flush_mix`` fail and are listed as
-known issues. Line coverage, the gather targets and the formal proofs
-are not measured yet.
+The shipped builds run every test, and ``make test`` also runs the
+performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
+``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
+the unit testbenches.
