@@ -63,11 +63,6 @@ class dvl_test_window_base extends dvl_test_base;
     return (((pte >> 10) & 64'h0fff_ffff_ffff) << 12) | (va & 64'hfff);
   endfunction
 
-  function bit [1:0] error_resp();
-    variant++;
-    return variant % 2 ? 2'b10 : 2'b11;
-  endfunction
-
   // a translation fault on page va: unmapped or without A, or a walker access fault from a pte
   // read error or a leaf ppn beyond PA_W
   function void fault_page(dvl_env env, u64_t va, dvl_fault_kind_e kind);
@@ -411,6 +406,12 @@ class dvl_test_corner_base extends dvl_test_window_base;
     env.add(item);
   endfunction
 
+  // vl cut to vlmax, so fixed lengths stay legal in the small builds
+  function dvl_uop fit(dvl_env env, dvl_uop op);
+    if (op.vl > dvl_op_util::vlmax(op, env.cfg.vlen)) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+    return op;
+  endfunction
+
   // a byte load of up to bytes, cut to vlmax
   function dvl_uop line_load(dvl_env env, u64_t va, int bytes);
     dvl_uop op;
@@ -463,7 +464,7 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
       endcase
       add_action(env, round, 1);
       env.add(item_of(line_load(env, va, 256)));
-      item = item_of(unit_op(1, 32, 32, 1, 16, 0, va + 64'h400));
+      item = item_of(fit(env, unit_op(1, 32, 32, 1, 16, 0, va + 64'h400)));
       env.add(item);
       env.add(item_of(line_load(env, va + 64'h3f0, 96)));
     end
@@ -593,7 +594,7 @@ class dvl_test_flush_decerr extends dvl_test_corner_base;
       env.add(item);
       add_action(env, round, 1);
       env.add(item_of(line_load(env, line, 64)));
-      env.add(item_of(unit_op(0, 32, 32, 0, 4, 0, line + 64'h20)));
+      env.add(item_of(fit(env, unit_op(0, 32, 32, 0, 4, 0, line + 64'h20))));
     end
   endfunction
 
@@ -661,7 +662,9 @@ class dvl_test_walk_order extends dvl_test_corner_base;
              reversed, first_pages.size(), ctl.most_outstanding);
     if (ctl.most_outstanding > 1 && reversed == 0)
       env.fail("walk_order: no round had the later page's walk answered first");
-    super.final_check(env);
+    if (env.traps + env.trims != planned_faults)
+      env.fail($sformatf("walk_order: %0d traps and trims, %0d faults planned", env.traps + env.trims,
+                         planned_faults));
   endfunction
 endclass
 
@@ -723,7 +726,7 @@ class dvl_test_superpage extends dvl_test_corner_base;
     add_action(env, 1, 0);
     for (int page = 0; page < 8; page++) begin
       env.add(item_of(line_load(env, region + (u64_t'(page) << 12) + 64'h200, 512)));
-      env.add(item_of(unit_op(1, 64, 64, 0, 4, 0, region + (u64_t'(page) << 12) + 64'h600)));
+      env.add(item_of(fit(env, unit_op(1, 64, 64, 0, 4, 0, region + (u64_t'(page) << 12) + 64'h600))));
     end
     for (int page = 0; page < 8; page++) env.add(item_of(line_load(env, region + (u64_t'(page) << 12) + 64'h600, 64)));
   endfunction
@@ -872,7 +875,7 @@ class dvl_test_prefetch_fault extends dvl_test_corner_base;
       add_drain(env);
       add_action(env, round, 0);
       env.add(item_of(line_load(env, page_va + 64'h1000 + u64_t'(64 * env.rng.range(0, 56)), 256)));
-      env.add(item_of(unit_op(1, 64, 64, 0, 2, 0, page_va + 64'h1800)));
+      env.add(item_of(fit(env, unit_op(1, 64, 64, 0, 2, 0, page_va + 64'h1800))));
     end
   endfunction
 
