@@ -47,9 +47,10 @@ whether the covering test or run has passed.
        and the op is committed, never merge, and stop at the first error.
      - ``ni_order`` (strided load with element 0 missing the TLB, indexed
        load with repeated indices, SLVERR on a middle element, device order
-       and commit checked at the AXI port); ``random_faults``
-     - fails, loads from non-idempotent regions go out as line reads before
-       commit
+       and commit checked at the AXI port); ``ni_store`` for stores;
+       ``random_faults``
+     - ``ni_store`` passes; ``ni_order`` fails, loads from non-idempotent
+       regions go out as line reads before commit
    * - R4
      - A walk outstanding across a change of ASID or mode returns afterwards
        and is installed under the new address space.

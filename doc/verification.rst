@@ -138,11 +138,13 @@ reported but do not fail the target.
        from vstart = k, and ops of every class that trap at k and then run
        again from vstart = k once the page is mapped or the error removed
        (``ff_resume_seg`` for segment, strided and indexed ops)
-   * - ``ni_order``
+   * - ``ni_order``, ``ni_store``
      - non-idempotent regions: a strided load whose element 0 misses the
        TLB (or has no mapping) while the later ones hit, indexed loads and
        stores with repeated indices, an SLVERR or DECERR on a middle element,
-       unit-stride and segment loads and stores, all with commits held back
+       unit-stride and segment loads and stores, all with commits held back.
+       ``ni_store`` writes device memory with unit-stride, whole-register
+       and mask stores alone, some with an SLVERR or DECERR
    * - ``attr_table``
      - attribute table writes between unit-stride loads and stores:
        no-load and no-store regions of sizes below 12, 12 to 30 and above

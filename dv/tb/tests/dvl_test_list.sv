@@ -80,8 +80,9 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.segments = name == "ff_resume_seg";
       test = t;
     end
-    "ni_order": begin
+    "ni_order", "ni_store": begin
       dvl_test_ni_order t = new();
+      t.stores_only = name == "ni_store";
       test = t;
     end
     "flush_decerr": begin

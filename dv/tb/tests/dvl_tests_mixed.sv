@@ -444,8 +444,11 @@ class dvl_test_ff_resume extends dvl_test_fault_base;
   endfunction
 endclass
 
-// device order of non-idempotent regions, checked by the environment against the model
+// device order of non-idempotent regions, checked by the environment against the model; the store
+// variant writes device memory with unit-stride, whole-register and mask stores alone
 class dvl_test_ni_order extends dvl_test_fault_base;
+  bit stores_only;
+
   function u64_t map_ni(int pages, int skip);
     u64_t va;
     va = next_va;
@@ -484,7 +487,44 @@ class dvl_test_ni_order extends dvl_test_fault_base;
     env.knobs.ptw_lat_min = 30;
     env.knobs.ptw_lat_max = 90;
 
-    for (int n = 0; n < op_count / 4; n++) begin
+    for (int n = 0; n < op_count / 4 && stores_only; n++) begin
+      eb = 1 << env.rng.range(0, 3);
+      va = map_ni(1, -1);
+      vl = env.rng.range(2, 12);
+      op = element_op(1, 8 * eb, vl, va + u64_t'(env.rng.range(0, 200) * eb));
+      case (n % 4)
+        1: begin
+          middle = env.rng.range(1, vl - 1);
+          pa = ni_pa + (u64_t'(ni_pages - 1) << 12) + (op.rs1 & 64'hfff) + u64_t'(middle * eb);
+          env.errs.resp[pa & ~u64_t'(env.cfg.beat_bytes() - 1)] = env.rng.chance(70) ? 2'b10 : 2'b11;
+        end
+        2: begin
+          op.umop = 5'b01000;
+          op.width = 3'b000;
+          op.nf = 3'd0;
+          op.rs1 = va;
+        end
+        3: begin
+          op.umop = 5'b01011;
+          op.width = 3'b000;
+          op.vsew = 3'd0;
+          op.vl = env.rng.range(1, 80);
+          op.rs1 = va + u64_t'(env.rng.range(0, 100));
+        end
+        default: ;
+      endcase
+      item = item_of(op);
+      if (n % 4 == 0 && env.rng.chance(50)) masked(env, item);
+      env.add(item);
+
+      // an ordinary load between them
+      pa = good_page();
+      pt.map(next_va, pa, 0, FLAGS_RW);
+      env.add(item_of(element_op(0, 64, env.rng.range(1, 8), next_va)));
+      next_va += 64'h2000;
+    end
+
+    for (int n = 0; n < op_count / 4 && !stores_only; n++) begin
       eb = 1 << env.rng.range(0, 3);
       case (n % 6)
         // strided, one element a page; elements 1 and up are in the tlb and element 0 misses it,
