@@ -32,12 +32,14 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        lane writes with random ready
    * - page-table walker
      - real Sv39 and Sv48 walks over the memory image, configurable
-       latency, responses out of order across walk slots, injected faults
+       latency, responses out of order across walk slots, an access fault
+       when a PTE read meets SLVERR or DECERR in the error map, and on
+       command a fixed latency per page or a stale leaf (the answer of a
+       walk that read the table before software changed it)
    * - AXI4 memory
      - reorders read responses across IDs, stalls every channel, returns
-       SLVERR or DECERR by beat address, and has a fixed-latency mode (60
-       cycles from the AR handshake to the first R beat, one beat a cycle)
-       for the performance tests
+       SLVERR or DECERR by beat address, and has a fixed-latency mode for
+       the performance tests (see `Performance`_)
 
 Every model starts from random contents, and the RTL starts from random
 flop values (``+verilator+rand+reset+2``) before its reset.
@@ -45,7 +47,8 @@ flop values (``+verilator+rand+reset+2``) before its reset.
 The reference model (``dv/tb/ref/dvl_ref_model.sv``) executes each op in
 program order on its own copy of memory and of the register file, element by
 element, with Sv39 and Sv48 translation, permission, attribute and AXI-error
-rules. The scoreboard (``dv/tb/ref/dvl_scoreboard.sv``) checks:
+rules. Its walk gives an access fault where the walker's PTE read fails and
+where the leaf PPN lies beyond PA_W. The scoreboard (``dv/tb/ref/dvl_scoreboard.sv``) checks:
 
 * every completion against the model (status, cause, vstart, tval, vl), in
   program order per class, and that no squashed op completes;
@@ -112,6 +115,63 @@ reported but do not fail the target.
        after reset
    * - ``us_flush``
      - random flushes, some followed by SFENCE.VMA, over unit-stride traffic
+   * - ``walk_access``
+     - walker access faults (a failed PTE read or a leaf PPN beyond PA_W)
+       on the first, a middle and the last element of unit-stride loads and
+       stores
+   * - ``fault_unit``, ``fault_stride``, ``fault_index``
+     - a page fault, walker access fault, SLVERR, DECERR and misaligned
+       address on the first, the last and each lane-boundary element (and
+       the first element of the second row and of the second register) of
+       unit-stride loads (plain and fault-only-first) and stores, strided
+       ones with positive, negative and zero stride, and ordered and
+       unordered indexed ones with index EEW 8 to 64. Each op gets fresh
+       pages, and the test counts that every planned fault was taken.
+       ``fault_unit`` also runs misaligned bases into a line whose first
+       beat returns DECERR
+   * - ``sfence_walk``
+     - SFENCE.VMA by address, by ASID, by both and global, accepted while
+       a walk with a stale leaf is in flight, either for a flushed load or
+       for the next page of a load that completed. The next loads and a
+       store to the page must use the new page, which holds different data,
+       and the page must be walked again. Where the unit holds the fence
+       until the walk ends, the stale leaf is installed first and the fence
+       must drop it. The test fails if no fence at all was accepted during
+       a walk
+   * - ``asid_switch``
+     - a load flushed with its walk outstanding, then an ASID switch and a
+       Sv39 to Sv48 switch while ``idle`` is high, each followed by loads of
+       the same virtual pages, which map to different data in each address
+       space
+   * - ``flush_decerr``
+     - a load flushed while its line read, the oldest, is stalled and will
+       return DECERR. The error is then cleared, and a younger load of the
+       line must read good data without a fault
+   * - ``walk_order``
+     - unit-stride loads (plain and fault-only-first) and stores across two
+       missing pages, the second of which faults and whose walk answers
+       first
+   * - ``alias``
+     - stores and younger loads that meet through two virtual pages mapped
+       to one physical page, with slow commit and write responses
+   * - ``superpage``
+     - 4 KB translations made resident, then a 2 MB superpage mapped over
+       them with different data, fenced by the address of one page, a load
+       of a page that still has both translations (whose old and new data
+       are equal until the next fence), a global fence, and loads and
+       stores of every page
+   * - ``prefetch_fault``
+     - a contiguous load whose next-page walk meets a failed PTE read, which
+       is then cleared, so a later load and store of that page must walk
+       again and complete without a fault
+   * - ``gather_line``
+     - indexed loads whose every element lies in one line
+   * - ``index_repeat``
+     - ordered and unordered indexed stores with repeated addresses, each
+       followed by a load of its line
+   * - ``flush_contiguous``, ``flush_mix``
+     - generated ops (the contiguous classes, and every class) under a
+       flush every 70 cycles on average, no backpressure and slow memory
    * - ``random_contiguous``
      - 2,000 generated unit-stride, whole-register, mask and
        fault-only-first loads and stores with flushes, fences and
@@ -173,19 +233,86 @@ reported but do not fail the target.
        after a store completion, a flush and a cancellation, every buffer
        busy while a tracker is free, reordered and interleaved reads with
        error beats, a reset in mid-traffic
+   * - ``drain_decerr``
+     - eight rounds of a store draining while the only read in flight is
+       held in memory for 1,500 cycles and then returns DECERR. The store
+       must finish before the read is released in every round where the
+       read was issued before the store had drained, and that must happen
+       in at least half of the rounds
    * - ``cases``
      - the bare-metal programs run on QEMU (see `Reference programs`_), one
        op at a time from the memory and registers QEMU started with; seeds 3
        and 4 run the segment program alone
-   * - ``perf_stream``, ``perf_stream_misaligned``, ``perf_stream_4k``
-     - LMUL=8 unit-stride load streams at a fixed 60-cycle latency, line
-       aligned, off a line boundary, and over 4 KB pages past the TLB reach
-       with 40-cycle walks (``make perf``)
+   * - ``perf_*``
+     - the performance tests (see `Performance`_)
 
-The shipped builds run every test. The CI extremes (``x_small``,
+The shipped builds run every test, and ``make test`` also runs the
+performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches.
+
+Performance
+-----------
+
+The performance tests run the AXI memory in its fixed-latency mode: the
+first R beat of a read comes 60 cycles after its AR handshake and the beats
+follow one a cycle, the B of a write comes 60 cycles after its last W beat,
+and no channel or lane port stalls. Walks take 40 cycles. Each test prints a
+``PERF`` line with its figure and target, fails when the figure is below the
+target of its build, and prints where the cycles went as seen at the ports
+(reads issued per cycle, the mean and peak reads outstanding, walks, lane
+bytes and writes). ``make test`` and ``make perf`` collect the ``PERF``
+lines in ``build/perf/results.txt``.
+
+A rate is counted over a window from the first to the last R beat of the
+measured stream, both cycles included, and a stream has at least 64 ops.
+Load bandwidth is the R beats in the window divided by its length. A gather
+rate is the active elements of the stream divided by the same window. The
+store drain counts the bytes whose strobe is high from the first to the
+last W beat. A test that needs a translation before it measures first runs
+a one-element load, and counting starts once that load has drained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stream
+     - target (server, edge)
+   * - ``perf_stream``
+     - 64 ``vle64.v`` at LMUL=8 and vl = VLMAX over consecutive lines in
+       a 1 GB page, line-aligned base
+     - 90% of the port
+   * - ``perf_stream_misaligned``
+     - the same from a base 24 bytes past a line start
+     - 90% of the port
+   * - ``perf_stream_4k``
+     - the same over 4 KB pages, 25% longer than the TLB reach, so every
+       new page misses
+     - 90% of the port
+   * - ``perf_gather``
+     - 64 ``vluxei32.v`` (LMUL=8) or ``vluxei64.v`` (LMUL=4), chosen per
+       op, at SEW = 32, unmasked with vl = VLMAX. Offsets are uniform over
+       a 1 MiB window on 4-byte boundaries, and the window lies in one
+       2 MB page that is walked before counting starts
+     - 0.8 and 0.2 elements per cycle
+   * - ``perf_gather_miss``
+     - the same, with one element at a random position in every 16
+       consecutive elements of the stream sent to a 4 KB page of its own.
+       These pages are 16 KB apart, so no two share a TLB sector, and each
+       of them walks
+     - 0.6 and 0.15 elements per cycle
+   * - ``perf_gather_store``
+     - ``perf_gather`` with a ``vse32.v`` at LMUL=1 and vl = VLMAX to the
+       other half of the 2 MB page after every eighth gather
+     - none
+   * - ``perf_store``
+     - 64 ``vse64.v`` at LMUL=8 and vl = VLMAX over consecutive lines
+     - none
+
+The gather tests also check that exactly four lane bytes were written per
+element, and the missing-element test that at least one walk was made per
+element placed to miss.
 
 Reference programs
 ------------------
@@ -377,8 +504,8 @@ there.
 Not yet covered
 ---------------
 
-Strided, indexed and segment access and the ordering of non-idempotent
-loads are not built, so ``no_access``, ``random_mix``, ``random_faults``,
-``elem_fault``, ``seg_fault``, ``seg_straddle``, ``ff_resume_seg`` and
-``ni_order`` fail and are listed as known issues. Line coverage, the gather targets and the formal proofs
-are not measured yet.
+The shipped builds run every test, and ``make test`` also runs the
+performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
+``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
+the unit testbenches.

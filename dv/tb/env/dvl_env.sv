@@ -102,6 +102,9 @@ typedef enum int {
 } dvl_item_kind_e;
 
 class dvl_action;
+  // applied once no op is in flight, without waiting for idle
+  bit busy_ok;
+
   virtual function void apply(dvl_env env);
   endfunction
 endclass
@@ -485,6 +488,7 @@ class dvl_env;
   bit stall_released_by_write;
   bit stall_timed_out;
   longint stall_release_cycle = -1;
+  longint stall_hit_cycle = -1;
 
   // port traffic for the performance tests
   longint lw_cycle[$];
