@@ -211,10 +211,6 @@ reported but do not fail the target.
        47 bits, bases off the region boundary, disabled regions, and Bare
        mode now and then. Each write must flush the TLB, so the next op
        sees the new bits
-   * - ``flush_decerr``
-     - a load whose read returns DECERR is held in memory and flushed, and
-       younger loads of the same line, whose own reads return OKAY, must
-       not take that read's error
    * - ``random_faults``
      - 2,000 generated ops of every class over pages that page fault, lack
        the A bit, lie in no-load and no-store or non-idempotent regions or

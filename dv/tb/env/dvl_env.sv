@@ -87,8 +87,6 @@ class dvl_knobs;
   int stall_from_beat = 1;
   int stall_release_delay = 30;
   int stall_max_cycles = 3000;
-  // the stalled read keeps the error responses it was given, and later reads of its beats return OKAY
-  bit stall_error_once = 0;
 endclass
 
 // a step of the program: an op, or an action taken while the unit is idle

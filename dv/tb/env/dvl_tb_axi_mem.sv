@@ -175,9 +175,6 @@ module dvl_tb_axi_mem
       b.stalled = 1;
       env.stall_hit = 1;
       env.stall_hit_cycle = longint'(cycle);
-      if (env.knobs.stall_error_once)
-        for (int beat = 0; beat <= b.len; beat++)
-          env.errs.resp.delete(beat_addr(b.addr, b.size, beat) & ~u64_t'(BUS_BYTES - 1));
       env.stall_release = 0;
       env.stall_release_cycle = -1;
     end

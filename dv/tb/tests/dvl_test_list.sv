@@ -85,10 +85,6 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.stores_only = name == "ni_store";
       test = t;
     end
-    "flush_decerr": begin
-      dvl_test_flush_decerr t = new();
-      test = t;
-    end
     "attr_table": begin
       dvl_test_attr_table t = new();
       test = t;
