@@ -15,6 +15,25 @@ typedef enum int {
   FORM_MASK
 } dvl_form_e;
 
+// attribute table region written as three apb steps, base first
+class dvl_attr_steps;
+  static function void write(dvl_env env, int addr, bit [31:0] data);
+    dvl_op_item item;
+    item = new();
+    item.kind = ITEM_APB;
+    item.apb_addr = 12'(addr);
+    item.apb_data = data;
+    env.add(item);
+  endfunction
+
+  static function void region(dvl_env env, int index, u64_t base, int size, bit ni, bit noload,
+                              bit nostore, bit enable);
+    write(env, index * 16 + 4, {base[31:12], 12'd0});
+    write(env, index * 16 + 8, {16'd0, base[47:32]});
+    write(env, index * 16, {18'd0, 6'(size), 4'd0, nostore, noload, ni, enable});
+  endfunction
+endclass
+
 // remaps a faulting page and clears an injected error, ahead of a resumed op
 class dvl_fix_fault extends dvl_action;
   dvl_pt_builder pt;
@@ -50,30 +69,13 @@ class dvl_test_fault_base extends dvl_test_base;
   u64_t fault_pa;
   u64_t error_pa;
   bit error_set;
-  int target;
-
-  function void apb_write(dvl_env env, int addr, bit [31:0] data);
-    dvl_op_item item;
-    item = new();
-    item.kind = ITEM_APB;
-    item.apb_addr = 12'(addr);
-    item.apb_data = data;
-    env.add(item);
-  endfunction
-
-  function void program_region(dvl_env env, int region, u64_t base, int size, bit ni, bit noload,
-                               bit nostore, bit enable);
-    apb_write(env, region * 16 + 4, {base[31:12], 12'd0});
-    apb_write(env, region * 16 + 8, {16'd0, base[47:32]});
-    apb_write(env, region * 16, {18'd0, 6'(size), 4'd0, nostore, noload, ni, enable});
-  endfunction
 
   // sv39 paging, and region 0 as a no-load and no-store window for access faults
   function void setup(dvl_env env);
     start_paging(env, 4'd8, 64'h0010_0000);
     env.fence_va = next_va;
     env.fence_bytes = 4096;
-    program_region(env, 0, access_pa, 24, 0, 1, 1, 1);
+    dvl_attr_steps::region(env, 0, access_pa, 24, 0, 1, 1, 1);
   endfunction
 
   function u64_t good_page();
@@ -211,7 +213,6 @@ class dvl_test_fault_base extends dvl_test_base;
     eb = dvl_op_util::data_eew(op) / 8;
     nf = (dvl_op_util::whole(op) || dvl_op_util::mask_op(op)) ? 1 : int'(op.nf) + 1;
     beat = env.cfg.beat_bytes();
-    target = k;
 
     // target offset inside F, off the page start only for axi errors outside a straddle
     offset = 0;
@@ -481,7 +482,7 @@ class dvl_test_ni_order extends dvl_test_fault_base;
     bit [1:0] resp;
     apply_plusargs();
     setup(env);
-    program_region(env, 1, ni_pa, 22, 1, 0, 0, 1);
+    dvl_attr_steps::region(env, 1, ni_pa, 22, 1, 0, 0, 1);
     mild_backpressure(env);
     env.knobs.commit_pct = 40;
     env.knobs.ptw_lat_min = 30;
@@ -625,22 +626,6 @@ class dvl_test_random_faults extends dvl_test_random_mix;
   localparam u64_t ACCESS_PA = 64'h6000_0000;
   localparam u64_t NI_PA = 64'h7000_0000;
 
-  function void apb_write(dvl_env env, int addr, bit [31:0] data);
-    dvl_op_item item;
-    item = new();
-    item.kind = ITEM_APB;
-    item.apb_addr = 12'(addr);
-    item.apb_data = data;
-    env.add(item);
-  endfunction
-
-  function void program_region(dvl_env env, int region, u64_t base, int size, bit ni, bit noload,
-                               bit nostore, bit enable);
-    apb_write(env, region * 16 + 4, {base[31:12], 12'd0});
-    apb_write(env, region * 16 + 8, {16'd0, base[47:32]});
-    apb_write(env, region * 16, {18'd0, 6'(size), 4'd0, nostore, noload, ni, enable});
-  endfunction
-
   virtual function void configure(dvl_env env);
     dvl_uop op;
     dvl_op_item item;
@@ -682,8 +667,8 @@ class dvl_test_random_faults extends dvl_test_random_mix;
     mild_backpressure(env);
     env.knobs.flush_permille = 4;
     env.knobs.sfence_after_flush_pct = 25;
-    program_region(env, 0, ACCESS_PA, 24, 0, 1, 1, 1);
-    program_region(env, 1, NI_PA, 24, !contiguous_only, 0, 0, 1);
+    dvl_attr_steps::region(env, 0, ACCESS_PA, 24, 0, 1, 1, 1);
+    dvl_attr_steps::region(env, 1, NI_PA, 24, !contiguous_only, 0, 0, 1);
 
     gen = new(env.cfg);
     gen.add_window(region_va, region_va + u64_t'(region_bytes));
@@ -694,7 +679,7 @@ class dvl_test_random_faults extends dvl_test_random_mix;
       // a table write now and then over one ordinary page: it turns device memory or no-load
       if (i % 200 == 199) begin
         pa = good[env.rng.range(0, good.size() - 1)];
-        program_region(env, 2, pa, 12, !contiguous_only && env.rng.chance(50), env.rng.chance(30),
+        dvl_attr_steps::region(env, 2, pa, 12, !contiguous_only && env.rng.chance(50), env.rng.chance(30),
                        env.rng.chance(30), env.rng.chance(70));
       end
       kind = dvl_op_kind_e'(env.rng.range(0, 7));
@@ -732,6 +717,7 @@ class dvl_test_attr_table extends dvl_test_fault_base;
     int size;
     int eew;
     int vl;
+    int chosen;
     bit bare;
     apply_plusargs();
     setup(env);
@@ -756,7 +742,7 @@ class dvl_test_attr_table extends dvl_test_fault_base;
       // a base inside the page, or for larger regions one whose block may or may not hold it
       base = pa[page] + u64_t'(env.rng.range(0, 4095));
       if (size > 12 && size < 48 && env.rng.chance(50)) base = base + (u64_t'(env.rng.range(1, 255)) << size);
-      program_region(env, region, base, size, 0, env.rng.chance(60), env.rng.chance(60), env.rng.chance(85));
+      dvl_attr_steps::region(env, region, base, size, 0, env.rng.chance(60), env.rng.chance(60), env.rng.chance(85));
 
       // bare mode now and then, where the table is checked on the physical address itself
       bare = env.rng.chance(15);
@@ -773,8 +759,8 @@ class dvl_test_attr_table extends dvl_test_fault_base;
         op = unit_op(n % 2 == 1, eew, eew, 3, 0, 0, 0);
         vl = env.rng.range(1, dvl_op_util::vlmax(op, env.cfg.vlen) < 64 ? dvl_op_util::vlmax(op, env.cfg.vlen) : 64);
         op.vl = vl;
-        target = env.rng.chance(75) ? page : env.rng.range(0, 7);
-        op.rs1 = (bare ? pa[target] : va[target]) + (u64_t'(env.rng.range(0, 4096 - vl * eew / 8)) & ~u64_t'(eew / 8 - 1));
+        chosen = env.rng.chance(75) ? page : env.rng.range(0, 7);
+        op.rs1 = (bare ? pa[chosen] : va[chosen]) + (u64_t'(env.rng.range(0, 4096 - vl * eew / 8)) & ~u64_t'(eew / 8 - 1));
         env.add(item_of(op));
       end
 
