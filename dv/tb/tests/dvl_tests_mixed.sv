@@ -776,3 +776,41 @@ class dvl_test_attr_table extends dvl_test_fault_base;
     end
   endfunction
 endclass
+
+// a load whose read of line x stalls on a DECERR beat is flushed; a younger load of x must not take
+// that read's error and reads the line again once it has ended
+class dvl_test_decerr_reload extends dvl_test_base;
+  virtual function void configure(dvl_env env);
+    u64_t line;
+    dvl_op_item item;
+    dvl_uop op;
+    apply_plusargs();
+    use_bare(env, 64'h0600_0000 + (u64_t'(env.rng.range(0, 255)) << 12), 4096, 1);
+    no_backpressure(env);
+    env.knobs.rd_lat_min = 8;
+    env.knobs.rd_lat_max = 8;
+    env.knobs.stall_line_en = 1;
+    env.knobs.stall_from_beat = 0;
+    env.knobs.stall_max_cycles = 400;
+    env.knobs.stall_error_once = 1;
+    line = region_va + (u64_t'(env.rng.range(4, 60)) << 6);
+    env.knobs.stall_line = line;
+    env.errs.resp[line + u64_t'(env.rng.range(0, env.cfg.beat_bytes() < 64 ? 64 / env.cfg.beat_bytes() - 1 : 0) *
+                                 env.cfg.beat_bytes())] = env.rng.chance(50) ? 2'b11 : 2'b10;
+
+    op = unit_op(0, 8, 8, 3, 64, 0, line);
+    item = item_of(op);
+    item.flush_on_stall = 1;
+    env.add(item);
+    for (int n = 0; n < 4; n++) begin
+      op = unit_op(0, 8 << (n % 4), 8 << (n % 4), 3, 0, 0, line);
+      op.vl = env.rng.range(1, 64 / (dvl_op_util::width_eew(op.width) / 8));
+      if (op.vl > dvl_op_util::vlmax(op, env.cfg.vlen)) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+      env.add(item_of(op));
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    if (!env.stall_hit) env.fail("decerr_reload: the read of the flushed load was never stalled");
+  endfunction
+endclass
