@@ -312,6 +312,10 @@ The gather tests also check that exactly four lane bytes were written per
 element, and the missing-element test that at least one walk was made per
 element placed to miss.
 
+Every test runs on seed 1 in both shipped builds. ``perf_gather_miss`` also
+runs on seed 2 in the server build, where it misses its target and is listed
+in ``dv/tests/known_issues.txt``.
+
 Reference programs
 ------------------
 

@@ -89,9 +89,12 @@ The performance rows are measured by `make test`, which fails on a missed target
 | unit-stride load, LMUL=8, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make perf` |
 | the same, edge, base off a line boundary | at least 90% | 95.5% | `make perf` |
 | the same, edge, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 95.5% | `make perf` |
-| 32-bit gather over 1 MiB, all TLB hits, server and edge | 0.8 and 0.2 elements per cycle | not measured, indexed loads not built | `make perf` |
-| the same with one element in 16 behind a 40-cycle walk, server and edge | 0.6 and 0.15 elements per cycle | not measured, indexed loads not built | `make perf` |
-| the same gathers with a unit-stride store after every eighth, server and edge | none | not measured, indexed loads not built | `make perf` |
+| 32-bit gather over 1 MiB, all TLB hits, server | 0.8 elements per cycle | 1.000 | `make perf` |
+| the same, edge | 0.2 elements per cycle | 0.239 | `make perf` |
+| the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.604 on seed 1, 0.596 on seed 2 (missed, listed as a known issue) | `make perf` |
+| the same, edge | 0.15 elements per cycle | 0.232 | `make perf` |
+| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.906 elements per cycle | `make perf` |
+| the same, edge | none | 0.235 elements per cycle | `make perf` |
 | unit-stride store drain, LMUL=8, server | none | 0.987 bytes per cycle, 1.5% of the port | `make perf` |
 | the same, edge | none | 0.899 bytes per cycle, 5.6% of the port | `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
@@ -100,11 +103,12 @@ The performance rows are measured by `make test`, which fails on a missed target
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.8 cycles a line in the server build and 71.2 in the edge build.
+A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.8 cycles a line in the server build and 71.2 in the edge build.
 
 ## Known issues
 
-- Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`). The gather tests stop on the load write-back checker's assertion at their first gather, so the gather targets are not measured and those tests are listed as well.
+- Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`).
+- Gathers with one element in 16 missing the TLB reach 0.596 to 0.613 elements per cycle in the server build over seeds 1 to 7, against a target of 0.6. Seeds 2 and 3 miss it, and seed 2 is run and listed in `dv/tests/known_issues.txt`.
 - Loads from non-idempotent regions are not held until commit and go out as ordinary line reads. Stores to them are written one element per transaction, as specified.
 - The segment fault-only-first program of the QEMU set (`seg2ff32_trim`) fails, because segment access is not built (`cases` seeds 3 and 4 in `dv/tests/known_issues.txt`).
 - The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
