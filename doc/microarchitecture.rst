@@ -125,7 +125,9 @@ Channels
        item per beat that holds an active byte, in beat order, each after
        its beat arrived. FAULT, DEAD and END slots give one item with no
        data. ``wb_beat_last`` marks the last item of a slot, after which
-       trk advances the head and releases the buffer reference
+       trk advances the head and releases the buffer reference. An item with
+       ``wb_err`` covers the line offsets from ``wb_err_ofs`` to the end of
+       its beat
    * - ``cancel_*``
      - ldal to agen, tlb, trk
      - pulse, one cycle after the head takes the first faulting item of op
@@ -205,6 +207,10 @@ Replay slot payload
      - data element width of the op, log2 bytes
    * - ``emap``
      - 1 when ``map`` holds element entries, 0 when it is a byte mask
+   * - ``beats``
+     - the beats of the line that hold an active byte, beat 0 when none.
+       trk keeps it in a flop array beside the slot state, because the head
+       needs it a cycle before the payload RAM can be read
 
 A run never spans a page, and the elements of one slot lie in
 non-decreasing beat order, so a beat error always falls after every element
