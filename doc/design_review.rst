@@ -95,7 +95,7 @@ whether the covering test or run has passed.
        line boundary, or one non-idempotent element. vstart is the first
        active element of the failing transaction, stated as a known limit.
      - ``fault_unit`` (SLVERR and DECERR on the first, last and lane-boundary elements of unit-stride stores); ``fault_stride`` and ``fault_index`` (the same for strided and indexed stores); the stb checker's one-transaction rule
-     - unit-stride passes; strided and indexed fail until built
+     - unit-stride passes; strided passes on edge and fails on server (a masked store faults on a masked-off element); indexed fails (wrong index bytes on edge, an agen checker failure on server)
    * - R9
      - An LMUL=8 stream larger than the TLB reach with 4 KB pages misses on
        every new page and stalls for a 40-cycle walk, about 60% of the port

@@ -126,7 +126,8 @@ reported but do not fail the target.
        unit-stride loads (plain and fault-only-first) and stores, strided
        ones with positive, negative and zero stride, and ordered and
        unordered indexed ones with index EEW 8 to 64. Each op gets fresh
-       pages, and the test counts that every planned fault was taken.
+       pages, and the test checks that the model expects exactly the
+       planned faults.
        ``fault_unit`` also runs misaligned bases into a line whose first
        beat returns DECERR
    * - ``sfence_walk``
@@ -249,6 +250,12 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches.
+
+The reference model reads the AXI error map when an op is dispatched, and
+the memory when a read or write is accepted, so tests change the map only
+while no live op still has to read or write the beats concerned. A stale translation is
+caught by its data, because the old and the new page hold different bytes.
+AR and AW addresses are not compared with the model's translations.
 
 Performance
 -----------
@@ -507,3 +514,9 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches.
+
+The reference model reads the AXI error map when an op is dispatched, and
+the memory when a read or write is accepted, so tests change the map only
+while no live op still has to read or write the beats concerned. A stale translation is
+caught by its data, because the old and the new page hold different bytes.
+AR and AW addresses are not compared with the model's translations.

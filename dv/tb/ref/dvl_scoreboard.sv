@@ -36,6 +36,9 @@ class dvl_scoreboard;
 
   int errors;
   int retired;
+
+  // completed ops, not squashed afterwards, whose expected completion is a trap or a trim
+  int expected_faults;
   int max_messages = 200;
 
   // ops not yet retired, in program order
@@ -188,6 +191,7 @@ class dvl_scoreboard;
     // lane writes taken before the flush stay in the unit's registers, so the model keeps them
     for (int n = first; n < ops.size(); n++) begin
       ops[n].squashed = 1;
+      if (ops[n].completed && ops[n].expected.status != `DVL_CPL_OK) expected_faults--;
       if (ops[n].op.store) continue;
       foreach (ops[n].seen_lane[key])
       model_vrf.wr8(key / cfg.vlenb(), key % cfg.vlenb(), ops[n].seen_lane[key]);
@@ -240,6 +244,7 @@ class dvl_scoreboard;
     entry.completed = 1;
     entry.cpl_cycle = cycle;
     retired++;
+    if (entry.expected.status != `DVL_CPL_OK) expected_faults++;
     if (c.status != entry.expected.status || c.cause != entry.expected.cause ||
         c.vstart != entry.expected.vstart || c.tval != entry.expected.tval ||
         c.vl != entry.expected.vl)

@@ -157,11 +157,15 @@ class dvl_test_window_base extends dvl_test_base;
   virtual function void act(dvl_env env, int step);
   endfunction
 
-  // faulting ops are flushed behind and retried, so each planned fault completes once
+  // the model must expect exactly the planned faults, so a misplaced fault cannot pass unseen
+  function void check_planned(dvl_env env);
+    if (env.sb.expected_faults != planned_faults)
+      env.fail($sformatf("%s: the model expects %0d traps and trims, %0d faults planned", name,
+                         env.sb.expected_faults, planned_faults));
+  endfunction
+
   virtual function void final_check(dvl_env env);
-    if (env.traps + env.trims != planned_faults)
-      env.fail($sformatf("%s: %0d traps and trims, %0d faults planned", name, env.traps + env.trims,
-                         planned_faults));
+    check_planned(env);
   endfunction
 endclass
 
@@ -662,9 +666,7 @@ class dvl_test_walk_order extends dvl_test_corner_base;
              reversed, first_pages.size(), ctl.most_outstanding);
     if (ctl.most_outstanding > 1 && reversed == 0)
       env.fail("walk_order: no round had the later page's walk answered first");
-    if (env.traps + env.trims != planned_faults)
-      env.fail($sformatf("walk_order: %0d traps and trims, %0d faults planned", env.traps + env.trims,
-                         planned_faults));
+    check_planned(env);
   endfunction
 endclass
 
