@@ -170,9 +170,10 @@ reported but do not fail the target.
    * - ``index_repeat``
      - ordered and unordered indexed stores with repeated addresses, each
        followed by a load of its line
-   * - ``flush_contiguous``, ``flush_mix``
-     - generated ops (the contiguous classes, and every class) under a
-       flush every 70 cycles on average, no backpressure and slow memory
+   * - ``flush_contiguous``, ``flush_mix``, ``flush_unsegmented``
+     - generated ops (the contiguous classes, every class, and every class
+       but segments) under a flush every 70 cycles on average, no
+       backpressure and slow memory
    * - ``random_contiguous``
      - 2,000 generated unit-stride, whole-register, mask and
        fault-only-first loads and stores with flushes, fences and

@@ -162,9 +162,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_index_repeat t = new();
       test = t;
     end
-    "flush_contiguous", "flush_mix": begin
+    "flush_contiguous", "flush_mix", "flush_unsegmented": begin
       dvl_test_flush_storm t = new();
       t.contiguous_only = name == "flush_contiguous";
+      t.no_segment = name == "flush_unsegmented";
       test = t;
     end
     "drain_decerr": begin

@@ -832,8 +832,36 @@ endclass
 
 // heavy random flushes under full traffic; no squashed store may write and no squashed load may land
 class dvl_test_flush_storm extends dvl_test_random_mix;
+  bit no_segment;
+
+  // every class but segments, from the shared generator
+  function void unsegmented(dvl_env env);
+    dvl_uop op;
+    dvl_op_item item;
+    op_count = 2000;
+    apply_plusargs();
+    use_paged(env, 4'd8, 64'h0000_0012_3400_0000, 32);
+    gen = new(env.cfg);
+    gen.add_window(region_va, region_va + u64_t'(region_bytes));
+    gen.nf_max = 1;
+    gen.index_max = 16 * 1024;
+    for (int i = 0; i < op_count; i++) begin
+      op = null;
+      for (int attempt = 0; attempt < 20 && op == null; attempt++)
+        op = gen.gen(dvl_op_kind_e'(env.rng.range(0, 7)), env.rng.chance(40));
+      if (op == null) continue;
+      item = item_of(op);
+      take_sources(env, op, item);
+      op.vd = -1;
+      op.vs2 = -1;
+      op.v0 = -1;
+      env.add(item);
+    end
+  endfunction
+
   virtual function void configure(dvl_env env);
-    super.configure(env);
+    if (no_segment) unsegmented(env);
+    else super.configure(env);
     no_backpressure(env);
     env.knobs.rd_lat_min = 20;
     env.knobs.rd_lat_max = 80;
