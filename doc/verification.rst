@@ -126,7 +126,8 @@ reported but do not fail the target.
        unit-stride loads (plain and fault-only-first) and stores, strided
        ones with positive, negative and zero stride, and ordered and
        unordered indexed ones with index EEW 8 to 64. Each op gets fresh
-       pages, and the test counts that every planned fault was taken.
+       pages, and the test checks that the model expects exactly the
+       planned faults.
        ``fault_unit`` also runs misaligned bases into a line whose first
        beat returns DECERR
    * - ``sfence_walk``
@@ -169,9 +170,10 @@ reported but do not fail the target.
    * - ``index_repeat``
      - ordered and unordered indexed stores with repeated addresses, each
        followed by a load of its line
-   * - ``flush_contiguous``, ``flush_mix``
-     - generated ops (the contiguous classes, and every class) under a
-       flush every 70 cycles on average, no backpressure and slow memory
+   * - ``flush_contiguous``, ``flush_mix``, ``flush_unsegmented``
+     - generated ops (the contiguous classes, every class, and every class
+       but segments) under a flush every 70 cycles on average, no
+       backpressure and slow memory
    * - ``random_contiguous``
      - 2,000 generated unit-stride, whole-register, mask and
        fault-only-first loads and stores with flushes, fences and
@@ -251,6 +253,12 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches.
+
+The reference model reads the AXI error map when an op is dispatched, and
+the memory when a read or write is accepted, so tests change the map only
+while no live op still has to read or write the beats concerned. A stale translation is
+caught by its data, because the old and the new page hold different bytes.
+AR and AW addresses are not compared with the model's translations.
 
 Performance
 -----------
@@ -513,3 +521,9 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches.
+
+The reference model reads the AXI error map when an op is dispatched, and
+the memory when a read or write is accepted, so tests change the map only
+while no live op still has to read or write the beats concerned. A stale translation is
+caught by its data, because the old and the new page hold different bytes.
+AR and AW addresses are not compared with the model's translations.
