@@ -95,15 +95,15 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | 0.15 elements per cycle | 0.232 | `make perf` |
 | the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.906 elements per cycle | `make perf` |
 | the same, edge | none | 0.235 elements per cycle | `make perf` |
-| unit-stride store drain, LMUL=8, server | none | 0.987 bytes per cycle, 1.5% of the port | `make perf` |
-| the same, edge | none | 0.899 bytes per cycle, 5.6% of the port | `make perf` |
+| unit-stride store drain, LMUL=8, server | none | 0.986 bytes per cycle, 1.5% of the port | `make perf` |
+| the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed | clean scoreboard | fails, strided, indexed and segment not built | `make test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +250.3 ps (298,441 cells, 41,386 um2 without the two RAMs) | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.8 cycles a line in the server build and 71.2 in the edge build.
+A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
 
 ## Known issues
 
