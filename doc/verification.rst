@@ -25,18 +25,21 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        older op has completed, flushes at random ages (never past a
        committed op) and sends SFENCE.VMA after some flushes, flushes every
        younger op after a trap, and changes the translation CSRs only while
-       ``idle`` is high
+       ``idle`` is high. It also writes the attribute table over APB while
+       the unit is idle and reads each register back
    * - lane register files
      - row reads on ports A and D with random ready and response latency,
        lane writes with random ready
    * - page-table walker
      - real Sv39 and Sv48 walks over the memory image, configurable
-       latency, responses out of order across walk slots, injected faults
+       latency, responses out of order across walk slots, an access fault
+       when a PTE read meets SLVERR or DECERR in the error map, and on
+       command a fixed latency per page or a stale leaf (the answer of a
+       walk that read the table before software changed it)
    * - AXI4 memory
      - reorders read responses across IDs, stalls every channel, returns
-       SLVERR or DECERR by beat address, and has a fixed-latency mode (60
-       cycles from the AR handshake to the first R beat, one beat a cycle)
-       for the performance tests
+       SLVERR or DECERR by beat address, and has a fixed-latency mode for
+       the performance tests (see `Performance`_)
 
 Every model starts from random contents, and the RTL starts from random
 flop values (``+verilator+rand+reset+2``) before its reset.
@@ -44,7 +47,8 @@ flop values (``+verilator+rand+reset+2``) before its reset.
 The reference model (``dv/tb/ref/dvl_ref_model.sv``) executes each op in
 program order on its own copy of memory and of the register file, element by
 element, with Sv39 and Sv48 translation, permission, attribute and AXI-error
-rules. The scoreboard (``dv/tb/ref/dvl_scoreboard.sv``) checks:
+rules. Its walk gives an access fault where the walker's PTE read fails and
+where the leaf PPN lies beyond PA_W. The scoreboard (``dv/tb/ref/dvl_scoreboard.sv``) checks:
 
 * every completion against the model (status, cause, vstart, tval, vl), in
   program order per class, and that no squashed op completes;
@@ -55,6 +59,11 @@ rules. The scoreboard (``dv/tb/ref/dvl_scoreboard.sv``) checks:
   after commit, in program order per address, and that a squashed store
   writes nothing;
 * that no two outstanding reads hold the same line;
+* that every access to a region the attribute table marks non-idempotent
+  is the model's next one in program order, is a single element with
+  ``ARCACHE`` or ``AWCACHE`` 0000, comes after the op's commit, and that no
+  two such reads are outstanding together (reads are checked at the AR
+  handshake);
 * at the end of the test, the whole memory image and register file.
 
 ``dv/checkers/dvl_port_checker.sv`` checks the top-level ports: handshake
@@ -106,12 +115,111 @@ reported but do not fail the target.
        after reset
    * - ``us_flush``
      - random flushes, some followed by SFENCE.VMA, over unit-stride traffic
+   * - ``walk_access``
+     - walker access faults (a failed PTE read or a leaf PPN beyond PA_W)
+       on the first, a middle and the last element of unit-stride loads and
+       stores
+   * - ``fault_unit``, ``fault_stride``, ``fault_index``
+     - a page fault, walker access fault, SLVERR, DECERR and misaligned
+       address on the first, the last and each lane-boundary element (and
+       the first element of the second row and of the second register) of
+       unit-stride loads (plain and fault-only-first) and stores, strided
+       ones with positive, negative and zero stride, and ordered and
+       unordered indexed ones with index EEW 8 to 64. Each op gets fresh
+       pages, and the test counts that every planned fault was taken.
+       ``fault_unit`` also runs misaligned bases into a line whose first
+       beat returns DECERR
+   * - ``sfence_walk``
+     - SFENCE.VMA by address, by ASID, by both and global, accepted while
+       a walk with a stale leaf is in flight, either for a flushed load or
+       for the next page of a load that completed. The next loads and a
+       store to the page must use the new page, which holds different data,
+       and the page must be walked again. Where the unit holds the fence
+       until the walk ends, the stale leaf is installed first and the fence
+       must drop it. The test fails if no fence at all was accepted during
+       a walk
+   * - ``asid_switch``
+     - a load flushed with its walk outstanding, then an ASID switch and a
+       Sv39 to Sv48 switch while ``idle`` is high, each followed by loads of
+       the same virtual pages, which map to different data in each address
+       space
+   * - ``flush_decerr``
+     - a load flushed while its line read, the oldest, is stalled and will
+       return DECERR. The error is then cleared, and a younger load of the
+       line must read good data without a fault
+   * - ``walk_order``
+     - unit-stride loads (plain and fault-only-first) and stores across two
+       missing pages, the second of which faults and whose walk answers
+       first
+   * - ``alias``
+     - stores and younger loads that meet through two virtual pages mapped
+       to one physical page, with slow commit and write responses
+   * - ``superpage``
+     - 4 KB translations made resident, then a 2 MB superpage mapped over
+       them with different data, fenced by the address of one page, a load
+       of a page that still has both translations (whose old and new data
+       are equal until the next fence), a global fence, and loads and
+       stores of every page
+   * - ``prefetch_fault``
+     - a contiguous load whose next-page walk meets a failed PTE read, which
+       is then cleared, so a later load and store of that page must walk
+       again and complete without a fault
+   * - ``gather_line``
+     - indexed loads whose every element lies in one line
+   * - ``index_repeat``
+     - ordered and unordered indexed stores with repeated addresses, each
+       followed by a load of its line
+   * - ``flush_contiguous``, ``flush_mix``
+     - generated ops (the contiguous classes, and every class) under a
+       flush every 70 cycles on average, no backpressure and slow memory
    * - ``random_contiguous``
      - 2,000 generated unit-stride, whole-register, mask and
        fault-only-first loads and stores with flushes, fences and
        backpressure
    * - ``random_mix``
      - 2,000 generated ops of every class
+   * - ``us_fault``, ``elem_fault``
+     - unit-stride (with fault-only-first), strided and indexed loads and
+       stores, masked and unmasked, with a page fault (no mapping or a
+       clear A bit), an access fault (a physical page beyond PA_W or a
+       no-load or no-store region) or an AXI error placed on the first
+       active, the last or a lane-word, row or register boundary element
+   * - ``seg_fault``
+     - the same faults for unit-stride, strided and indexed segment ops with
+       2 to 8 fields, on any field of the chosen segment
+   * - ``seg_straddle``
+     - segments whose faulting field is the first on a new page, so the
+       segment straddles the faulting page, loads and stores; an AXI error
+       there checks that a store writes the first part and then traps
+   * - ``whole_mask_fault``
+     - whole-register and mask loads and stores with the same faults
+   * - ``ff_resume``, ``ff_resume_seg``
+     - fault-only-first loads trimmed at k > 0 and trapping at k = 0, also
+       from vstart = k, and ops of every class that trap at k and then run
+       again from vstart = k once the page is mapped or the error removed
+       (``ff_resume_seg`` for segment, strided and indexed ops)
+   * - ``ni_order``
+     - non-idempotent regions: a strided load whose element 0 misses the
+       TLB (or has no mapping) while the later ones hit, indexed loads and
+       stores with repeated indices, an SLVERR or DECERR on a middle element,
+       unit-stride and segment loads and stores, all with commits held back
+   * - ``attr_table``
+     - attribute table writes between unit-stride loads and stores:
+       no-load and no-store regions of sizes below 12, 12 to 30 and above
+       47 bits, bases off the region boundary, disabled regions, and Bare
+       mode now and then. Each write must flush the TLB, so the next op
+       sees the new bits
+   * - ``decerr_reload``
+     - a load whose read returns DECERR is held in memory and flushed, and
+       younger loads of the same line, whose own reads return OKAY, must
+       not take that read's error
+   * - ``random_faults``
+     - 2,000 generated ops of every class over pages that page fault, lack
+       the A bit, lie in no-load and no-store or non-idempotent regions or
+       return AXI errors, with flushes, fences and an attribute table write
+       every 200 ops. ``random_faults_contiguous`` keeps to unit-stride,
+       whole-register, mask and fault-only-first ops and leaves device
+       memory out
    * - ``unit_tlb``
      - the TLB alone against an independent Sv39/Sv48 translation model:
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
@@ -123,14 +231,227 @@ reported but do not fail the target.
        after a store completion, a flush and a cancellation, every buffer
        busy while a tracker is free, reordered and interleaved reads with
        error beats, a reset in mid-traffic
-   * - ``perf_stream``, ``perf_stream_misaligned``, ``perf_stream_4k``
-     - LMUL=8 unit-stride load streams at a fixed 60-cycle latency, line
-       aligned, off a line boundary, and over 4 KB pages past the TLB reach
-       with 40-cycle walks (``make perf``)
+   * - ``drain_decerr``
+     - eight rounds of a store draining while the only read in flight is
+       held in memory for 1,500 cycles and then returns DECERR. The store
+       must finish before the read is released in every round where the
+       read was issued before the store had drained, and that must happen
+       in at least half of the rounds
+   * - ``cases``
+     - the bare-metal programs run on QEMU (see `Reference programs`_), one
+       op at a time from the memory and registers QEMU started with; seeds 3
+       and 4 run the segment program alone
+   * - ``perf_*``
+     - the performance tests (see `Performance`_)
 
-The shipped builds run every test. The CI extremes (``x_small``,
-``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load`` and
-``us_store`` runs and the unit testbenches.
+The shipped builds run every test, and ``make test`` also runs the
+performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
+``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
+the unit testbenches.
+
+Performance
+-----------
+
+The performance tests run the AXI memory in its fixed-latency mode: the
+first R beat of a read comes 60 cycles after its AR handshake and the beats
+follow one a cycle, the B of a write comes 60 cycles after its last W beat,
+and no channel or lane port stalls. Walks take 40 cycles. Each test prints a
+``PERF`` line with its figure and target, fails when the figure is below the
+target of its build, and prints where the cycles went as seen at the ports
+(reads issued per cycle, the mean and peak reads outstanding, walks, lane
+bytes and writes). ``make test`` and ``make perf`` collect the ``PERF``
+lines in ``build/perf/results.txt``.
+
+A rate is counted over a window from the first to the last R beat of the
+measured stream, both cycles included, and a stream has at least 64 ops.
+Load bandwidth is the R beats in the window divided by its length. A gather
+rate is the active elements of the stream divided by the same window. The
+store drain counts the bytes whose strobe is high from the first to the
+last W beat. A test that needs a translation before it measures first runs
+a one-element load, and counting starts once that load has drained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stream
+     - target (server, edge)
+   * - ``perf_stream``
+     - 64 ``vle64.v`` at LMUL=8 and vl = VLMAX over consecutive lines in
+       a 1 GB page, line-aligned base
+     - 90% of the port
+   * - ``perf_stream_misaligned``
+     - the same from a base 24 bytes past a line start
+     - 90% of the port
+   * - ``perf_stream_4k``
+     - the same over 4 KB pages, 25% longer than the TLB reach, so every
+       new page misses
+     - 90% of the port
+   * - ``perf_gather``
+     - 64 ``vluxei32.v`` (LMUL=8) or ``vluxei64.v`` (LMUL=4), chosen per
+       op, at SEW = 32, unmasked with vl = VLMAX. Offsets are uniform over
+       a 1 MiB window on 4-byte boundaries, and the window lies in one
+       2 MB page that is walked before counting starts
+     - 0.8 and 0.2 elements per cycle
+   * - ``perf_gather_miss``
+     - the same, with one element at a random position in every 16
+       consecutive elements of the stream sent to a 4 KB page of its own.
+       These pages are 16 KB apart, so no two share a TLB sector, and each
+       of them walks
+     - 0.6 and 0.15 elements per cycle
+   * - ``perf_gather_store``
+     - ``perf_gather`` with a ``vse32.v`` at LMUL=1 and vl = VLMAX to the
+       other half of the 2 MB page after every eighth gather
+     - none
+   * - ``perf_store``
+     - 64 ``vse64.v`` at LMUL=8 and vl = VLMAX over consecutive lines
+     - none
+
+The gather tests also check that exactly four lane bytes were written per
+element, and the missing-element test that at least one walk was made per
+element placed to miss.
+
+Reference programs
+------------------
+
+Fault-only-first trimming and vstart resume are also checked against an
+independent implementation. The requirements name Spike, which is not served
+as a package here, so the programs run on QEMU's riscv64 system emulator
+instead (``qemu-system-riscv64`` 10.0 from the Debian package
+``qemu-system-misc``, machine ``virt`` with 128 MiB of RAM, ``-cpu
+rv64,v=true,vlen=N,elen=64,rvv_ta_all_1s=true,rvv_ma_all_1s=true -bios
+none``). They are built with ``gcc-riscv64-unknown-elf`` from
+``dv/tests/cases/start.S``, ``case.c`` and ``link.ld``. Each case is one set
+of preprocessor definitions in ``dv/tests/cases/run_cases.py``, which builds
+it, runs it at VLEN 1024 (server) and 256 (edge), and writes the UART dump to
+``dv/tests/cases/expected/<case>.vlen<N>.txt``. ``make cases`` regenerates
+the files outside CI. The files are committed, so ``make test`` needs neither
+QEMU nor the cross compiler.
+
+A program fills its memory window with bytes below 0x80 and v8 to v15 with
+bytes from 0x80 to 0xfe, the same in every register, so that loaded data,
+old contents and agnostic ones can be told apart. It sets vtype and vl with
+``vsetvli``, loads v0, writes vstart, and runs one instruction on the group
+at v8. A trap handler in M mode records mcause, mtval and vstart and steps
+over the instruction. The program then dumps vl, the trap, v8 to v15 and the
+window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - in QEMU
+     - in the testbench
+   * - access fault (cause 5 or 7)
+     - M mode, no translation, every address from 0x8800_0000 (the end of
+       RAM) answers with a bus decode error
+     - Bare mode at privilege M, the memory answers DECERR on every beat of
+       the 4 KB from 0x8800_0000
+   * - page fault (cause 13 or 15)
+     - S mode, Sv39, virtual pages 0x4000_0000 and 0x4000_1000 mapped to the
+       swapped physical pages 0x87f0_1000 and 0x87f0_0000 (R, W, A and D
+       set), page 0x4000_2000 unmapped
+     - the same mapping built in memory for the walker model, which answers
+       page fault for the unmapped page
+
+The test ``cases`` reads the list ``cases.txt`` (``+CASE_LIST`` names
+another, ``+CASES`` another folder) and, for each case, writes the window
+and every register of both images while the unit is idle, then sends the op
+through the issue-logic model with the same vtype, vl, vstart, base, mask
+and store data. A missing or malformed file fails the test. The unit's
+results are compared with QEMU's, not with the reference model, although the
+scoreboard checks the same run against the model as in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result of the unit
+     - expected value from QEMU
+   * - completion status
+     - TRAP when the handler ran, TRIM when a fault-only-first load left vl
+       below the value set, OK otherwise
+   * - cause, tval and vstart on TRAP
+     - mcause, mtval and vstart read in the handler
+   * - vl on TRIM
+     - vl after the instruction
+   * - destination group (loads)
+     - the group's bytes after the instruction
+   * - memory
+     - the window after the instruction
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - instruction and condition
+   * - ``ff8_trim``, ``ff64_trim_m8_ta``
+     - ``vle8ff.v`` and ``vle64ff.v`` at LMUL 8 with vta = 1, running past
+       the end of RAM after k > 0 elements
+   * - ``ff32_sew8_last_trims``
+     - ``vle32ff.v`` at SEW 8 and LMUL 1/2 (EMUL 2) with vl = 7, whose last
+       element is the first past the end
+   * - ``ff16_trim_masked``
+     - masked ``vle16ff.v`` with vma = 1 whose element 21, the first past the
+       end, is masked off, trimmed to vl = 22
+   * - ``ff32_first_traps``
+     - ``vle32ff.v`` whose element 0 is past the end, a trap
+   * - ``ff32_vstart_at_fault``, ``ff8_vstart_trim``
+     - ``vle32ff.v`` with vstart = 6 on the first element past the end
+       (trimmed to vl = 6), and ``vle8ff.v`` with vstart = 3 trimmed at
+       element 64, a line and server row boundary
+   * - ``ff16_first_masked_off``
+     - masked ``vle16ff.v`` whose element 0 lies before the end but is masked
+       off, and whose element 1 is past it, trimmed to vl = 1
+   * - ``le32_trap_masked``, ``le64_vstart_trap``
+     - masked ``vle32.v`` with vta = vma = 1 and ``vle64.v`` with vstart = 2,
+       trapping on the end of RAM
+   * - ``se16_trap``
+     - ``vse16.v`` trapping on the end of RAM after 11 elements
+   * - ``se64_vstart_masked``, ``le8_vstart_ta_ma``, ``le16_vstart_past_vl``
+     - masked ``vse64.v`` with vstart = 3, masked ``vle8.v`` with vstart = 17
+       and both policies agnostic, and ``vle16.v`` with vstart above vl
+   * - ``pf_ff32_trim``, ``pf_ff8_first_traps``
+     - ``vle32ff.v`` trimmed and ``vle8ff.v`` trapping on the unmapped page
+   * - ``pf_se32_trap_masked``, ``pf_le64_vstart_trap``
+     - masked ``vse32.v`` and ``vle64.v`` with vstart = 1, trapping on the
+       unmapped page
+   * - ``pf_le16_cross_vstart``, ``pf_se8_cross_vstart``
+     - ``vle16.v`` and ``vse8.v`` with vstart > 0 across the two mapped pages
+   * - ``seg2ff32_trim`` (list ``segment_cases.txt``)
+     - ``vlseg2e32ff.v`` trimmed at the segment that runs past the end of RAM
+
+Where RVV 1.0 leaves a choice to the implementation, a result is compared
+only where QEMU makes the choice that :doc:`interface` fixes:
+
+* Agnostic elements. QEMU leaves them undisturbed by default, so the
+  programs run with ``rvv_ta_all_1s`` and ``rvv_ma_all_1s``, which write all
+  ones as the specification does. They are compared.
+* Trimming point. RVV 1.0 lets a fault-only-first load trim vl at any
+  element above 0. QEMU trims at the first active element whose access
+  would fault, which is the specification's rule, so the trimmed vl is
+  compared.
+* Bytes past a trimmed vl with vta = 1. QEMU treats them as tail and writes
+  all ones, while the specification leaves them unwritten. They are not
+  compared, and the test prints how many bytes it left out (984 in the
+  server build and 216 in the edge build, all in ``ff64_trim_m8_ta``). The
+  other trimmed loads have vta = 0 and are compared in full.
+* vl after a trap. When element 0 of a fault-only-first load lies in
+  unmapped physical memory, QEMU sets vl to the next active element before
+  it raises the access fault (``ff32_first_traps`` ends with vl = 1), although
+  RVV 1.0 leaves vl unchanged on a trap. The unit reports no vl with TRAP, so
+  vl after a trap is not compared.
+* The failing store line. On DECERR the unit has put the failing line on the
+  bus, which the specification allows to change memory, and the testbench
+  memory leaves it unchanged. QEMU writes nothing from the end of RAM on.
+  The window ends at the end of RAM, so those bytes are not compared.
+
+``make test`` runs ``cases`` on seeds 1 (server) and 2 (edge), which pass,
+and the segment program on seeds 3 and 4, which fail because segment access
+is not built and are listed in ``dv/tests/known_issues.txt``. The cases run
+one at a time on an idle unit with mild backpressure, so they do not test
+faults among other ops in flight. Strided and indexed programs are not in
+the set.
 
 Protocol models
 ---------------
@@ -181,8 +502,8 @@ there.
 Not yet covered
 ---------------
 
-Strided, indexed and segment access and non-idempotent regions are not
-built, so ``no_access`` and ``random_mix`` fail and are listed as known
-issues, and the directed tests planned for them in :doc:`design_review`
-do not exist yet. Line coverage, the gather targets and the formal proofs
-are not measured yet.
+The shipped builds run every test, and ``make test`` also runs the
+performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
+``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
+the unit testbenches.

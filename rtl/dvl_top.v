@@ -372,7 +372,7 @@ module dvl_top #(
   wire [            VL_W-1:0] st_cpl_vstart;
   wire [                63:0] st_cpl_tval;
   wire                        st_wdone_valid;
-  wire [LINE_W-1:0]           st_wdone_line;
+  wire [          LINE_W-1:0] st_wdone_line;
   wire                        st_wdone_two;
 
   // write channel between stb and axi
@@ -398,10 +398,6 @@ module dvl_top #(
   wire                        ldal_idle;
   wire                        stb_idle;
   wire                        axi_idle;
-
-  // element width and map format of a slot, tied until the generator drives them
-  assign slot_pl_eew = 2'd0;
-  assign slot_pl_emap = 1'b0;
 
   assign idle = opq_idle && agen_idle && tlb_idle && trk_idle && ldal_idle && stb_idle && axi_idle;
 
@@ -609,6 +605,8 @@ module dvl_top #(
       .slot_pl_beats(slot_pl_beats),
       .slot_pl_count(slot_pl_count),
       .slot_pl_vline(slot_pl_vline),
+      .slot_pl_eew(slot_pl_eew),
+      .slot_pl_emap(slot_pl_emap),
       .ldreq_valid(ldreq_valid),
       .ldreq_ready(ldreq_ready),
       .ldreq_age(ldreq_age),

@@ -3,6 +3,13 @@ typedef struct {
   bit [7:0] data;
 } dvl_mem_write_t;
 
+// one access to a non-idempotent region, as the device must see it
+typedef struct {
+  u64_t pa;
+  int bytes;
+  bit write;
+} dvl_ni_access_t;
+
 // what one executed op did to the model state, and how to take it back
 class dvl_ref_effects;
   // register bytes written by a load, keyed by preg * vlenb + offset
@@ -13,6 +20,9 @@ class dvl_ref_effects;
   // store bytes in write-channel order, and the transaction that failed
   dvl_mem_write_t writes[$];
   dvl_mem_write_t fail_writes[$];
+
+  // non-idempotent accesses in device order, the failing one included
+  dvl_ni_access_t ni[$];
 
   // undo log, in write order
   u64_t undo_pa[$];
@@ -227,6 +237,13 @@ class dvl_ref_model;
     return upper == 0 || upper == (64'hffff_ffff_ffff_ffff >> top);
   endfunction
 
+  // the walker fails a pte read whose beat carries slverr or decerr in the error map
+  protected function bit pte_read_fails(u64_t pte_pa);
+    bit [1:0] resp;
+    resp = errs.lookup(pte_pa & ~u64_t'(cfg.beat_bytes() - 1));
+    return resp[1];
+  endfunction
+
   protected function int walk(u64_t va, output u64_t page);
     int levels;
     u64_t table_pa;
@@ -239,7 +256,7 @@ class dvl_ref_model;
     table_pa = xcfg.root_ppn << 12;
     for (int level = levels - 1; level >= 0; level--) begin
       pte_pa = table_pa + ((va >> (12 + 9 * level)) & 64'h1ff) * 8;
-      if (!pa_fits(pte_pa)) return FAULT_ACCESS;
+      if (!pa_fits(pte_pa) || pte_read_fails(pte_pa)) return FAULT_ACCESS;
       pte = mem.rd64(pte_pa);
       if (!pte[`DVL_PTE_V] || (!pte[`DVL_PTE_R] && pte[`DVL_PTE_W])) return FAULT_PAGE;
       ppn = (pte >> 10) & 64'h0fff_ffff_ffff;
@@ -361,6 +378,14 @@ class dvl_ref_model;
     end
   endfunction
 
+  protected function void note_ni(u64_t pa, bit write);
+    dvl_ni_access_t access;
+    access.pa = pa;
+    access.bytes = eew;
+    access.write = write;
+    fx.ni.push_back(access);
+  endfunction
+
   // execution
 
   function dvl_cpl execute(dvl_uop op, dvl_mem mem, dvl_vrf vrf);
@@ -417,6 +442,7 @@ class dvl_ref_model;
         for (int field = 0; field < nseg; field++) begin
           va = field_va(element, field);
           fault = check_field(va, pa, ni);
+          if (fault == FAULT_NONE && ni) note_ni(pa, 0);
           if (fault == FAULT_NONE && beat_fails(pa & ~u64_t'(cfg.beat_bytes() - 1)))
             fault = FAULT_ACCESS;
           if (fault != FAULT_NONE) begin
@@ -532,6 +558,7 @@ class dvl_ref_model;
 
         // beats of the burst
         fails = 0;
+        if (txn_ni) note_ni(pieces[first].pa, 1);
         if (txn_ni) begin
           fails = beat_fails(pieces[first].pa & ~u64_t'(cfg.beat_bytes() - 1));
         end else begin

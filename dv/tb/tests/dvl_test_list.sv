@@ -1,6 +1,5 @@
 function automatic dvl_test_base dvl_make_test(string name);
   dvl_test_base test;
-  dvl_test_perf_stream perf;
   case (name)
     "us_load": begin
       dvl_test_us_load t = new();
@@ -42,16 +41,135 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_us_flush t = new();
       test = t;
     end
+    "cases": begin
+      dvl_test_cases t = new();
+      test = t;
+    end
     "random_mix", "random_contiguous": begin
       dvl_test_random_mix t = new();
       t.contiguous_only = name == "random_contiguous";
       test = t;
     end
+    "seg_fault", "seg_straddle": begin
+      dvl_test_seg_fault t = new();
+      t.straddle = name == "seg_straddle";
+      test = t;
+    end
+    "us_fault": begin
+      dvl_test_seg_fault t = new();
+      t.forms = '{FORM_UNIT};
+      t.nf_min = 1;
+      t.nf_max = 1;
+      t.rounds = 8;
+      test = t;
+    end
+    "elem_fault": begin
+      dvl_test_seg_fault t = new();
+      t.forms = '{FORM_STRIDE, FORM_INDEX};
+      t.nf_min = 1;
+      t.nf_max = 1;
+      t.rounds = 4;
+      test = t;
+    end
+    "whole_mask_fault": begin
+      dvl_test_whole_mask_fault t = new();
+      test = t;
+    end
+    "ff_resume", "ff_resume_seg": begin
+      dvl_test_ff_resume t = new();
+      t.segments = name == "ff_resume_seg";
+      test = t;
+    end
+    "ni_order": begin
+      dvl_test_ni_order t = new();
+      test = t;
+    end
+    "decerr_reload": begin
+      dvl_test_decerr_reload t = new();
+      test = t;
+    end
+    "attr_table": begin
+      dvl_test_attr_table t = new();
+      test = t;
+    end
+    "random_faults", "random_faults_contiguous": begin
+      dvl_test_random_faults t = new();
+      t.contiguous_only = name == "random_faults_contiguous";
+      test = t;
+    end
     "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin
-      perf = new();
-      perf.misaligned = name == "perf_stream_misaligned";
-      perf.small_pages = name == "perf_stream_4k";
-      test = perf;
+      dvl_test_perf_stream t = new();
+      t.misaligned = name == "perf_stream_misaligned";
+      t.small_pages = name == "perf_stream_4k";
+      test = t;
+    end
+    "perf_gather", "perf_gather_miss", "perf_gather_store": begin
+      dvl_test_perf_gather t = new();
+      t.tlb_misses = name == "perf_gather_miss";
+      t.store_every = name == "perf_gather_store" ? 8 : 0;
+      test = t;
+    end
+    "perf_store": begin
+      dvl_test_perf_store t = new();
+      test = t;
+    end
+    "walk_access", "fault_unit", "fault_stride", "fault_index": begin
+      dvl_test_class_fault t = new();
+      t.walk_only = name == "walk_access";
+      if (name == "fault_stride") begin
+        t.classes.push_back(FAULT_CLASS_STRIDE_UP);
+        t.classes.push_back(FAULT_CLASS_STRIDE_DOWN);
+        t.classes.push_back(FAULT_CLASS_STRIDE_ZERO);
+      end else if (name == "fault_index") begin
+        t.classes.push_back(FAULT_CLASS_INDEX_ORDERED);
+        t.classes.push_back(FAULT_CLASS_INDEX_UNORDERED);
+      end else t.classes.push_back(FAULT_CLASS_UNIT);
+      test = t;
+    end
+    "sfence_walk": begin
+      dvl_test_sfence_walk t = new();
+      test = t;
+    end
+    "asid_switch": begin
+      dvl_test_asid_switch t = new();
+      test = t;
+    end
+    "flush_decerr": begin
+      dvl_test_flush_decerr t = new();
+      test = t;
+    end
+    "walk_order": begin
+      dvl_test_walk_order t = new();
+      test = t;
+    end
+    "alias": begin
+      dvl_test_alias t = new();
+      test = t;
+    end
+    "superpage": begin
+      dvl_test_superpage t = new();
+      test = t;
+    end
+    "prefetch_fault": begin
+      dvl_test_prefetch_fault t = new();
+      test = t;
+    end
+    "gather_line": begin
+      dvl_test_gather_line t = new();
+      test = t;
+    end
+    "index_repeat": begin
+      dvl_test_index_repeat t = new();
+      test = t;
+    end
+    "flush_contiguous", "flush_mix": begin
+      dvl_test_flush_storm t = new();
+      t.contiguous_only = name == "flush_contiguous";
+      test = t;
+    end
+    "drain_decerr": begin
+      dvl_test_drain_decerr t = new();
+      test = t;
     end
     default: return null;
   endcase
