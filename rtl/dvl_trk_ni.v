@@ -60,8 +60,9 @@ module dvl_trk_ni #(
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_LOAD = 3'd1;
-  localparam [2:0] ST_ISSUE = 3'd2;
-  localparam [2:0] ST_WAIT = 3'd3;
+  localparam [2:0] ST_PICK = 3'd2;
+  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_WAIT = 3'd4;
 
   input clk;
   input rst;
@@ -146,27 +147,28 @@ module dvl_trk_ni #(
   reg [1:0] eew_reg;
   reg emap_reg;
   reg [MAP_W-1:0] pending_reg;
+  reg [5:0] cur_ofs_reg;
   reg prev_valid_reg;
   reg [BEAT_W-1:0] prev_beat_reg;
   reg [AXI_DATA_W-1:0] acc_reg;
 
-  // current element
-  wire [MAP_W-1:0] cur_onehot = first_one(pending_reg);
-  wire [5:0] cur_index = encode(cur_onehot);
-  wire [5:0] cur_ofs = emap_reg ? map_reg[cur_index[2:0]*ENTRY_W+:6] : cur_index;
+  // next element, taken into the cur register a cycle before its read
+  wire [MAP_W-1:0] next_onehot = first_one(pending_reg);
+  wire [5:0] next_index = encode(next_onehot);
+  wire [5:0] next_ofs = emap_reg ? map_reg[next_index[2:0]*ENTRY_W+:6] : next_index;
+
   wire [BEAT_W-1:0] cur_beat;
 
   generate
     if (BEATS > 1) begin : g_beat
-      assign cur_beat = cur_ofs[5:AXI_SIZE];
+      assign cur_beat = cur_ofs_reg[5:AXI_SIZE];
     end else begin : g_beat_one
       assign cur_beat = 1'b0;
     end
   endgenerate
-  wire [MAP_W-1:0] pending_rest = pending_reg & ~cur_onehot;
 
   wire take = (state_reg == ST_WAIT) && r_valid;
-  wire stop = take && (r_err || (pending_rest == {MAP_W{1'b0}}));
+  wire stop = take && (r_err || (pending_reg == {MAP_W{1'b0}}));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -174,9 +176,10 @@ module dvl_trk_ni #(
     end else begin
       case (state_reg)
         ST_IDLE:  if (start_valid) state_reg <= ST_LOAD;
-        ST_LOAD:  state_reg <= ST_ISSUE;
+        ST_LOAD:  state_reg <= ST_PICK;
+        ST_PICK:  state_reg <= ST_ISSUE;
         ST_ISSUE: if (ar_ready) state_reg <= ST_WAIT;
-        ST_WAIT:  if (take) state_reg <= stop ? ST_IDLE : ST_ISSUE;
+        ST_WAIT:  if (take) state_reg <= stop ? ST_IDLE : ST_PICK;
         default:  state_reg <= ST_IDLE;
       endcase
     end
@@ -194,8 +197,11 @@ module dvl_trk_ni #(
       pending_reg <= element_starts(pl_map, pl_eew, pl_emap);
       prev_valid_reg <= 1'b0;
     end
+    if (state_reg == ST_PICK) begin
+      pending_reg <= pending_reg & ~next_onehot;
+      cur_ofs_reg <= next_ofs;
+    end
     if (take) begin
-      pending_reg <= pending_rest;
       prev_valid_reg <= 1'b1;
       prev_beat_reg <= cur_beat;
       acc_reg <= wr_data;
@@ -207,11 +213,11 @@ module dvl_trk_ni #(
 
   assign ar_valid = (state_reg == ST_ISSUE);
   assign ar_line = line_reg;
-  assign ar_ofs = cur_ofs;
+  assign ar_ofs = cur_ofs_reg;
   assign ar_size = {1'b0, eew_reg};
 
   // element bytes of the response merged over the beat built so far
-  wire [31:0] lane_lo = {{(32 - LANE_W) {1'b0}}, cur_ofs[LANE_W-1:0]};
+  wire [31:0] lane_lo = {{(32 - LANE_W) {1'b0}}, cur_ofs_reg[LANE_W-1:0]};
   wire [31:0] lane_hi = lane_lo + (32'd1 << eew_reg);
   reg [AXI_DATA_W-1:0] merged;
   integer k;
@@ -238,6 +244,6 @@ module dvl_trk_ni #(
   assign arrive_err = r_err ? from_cur : {BEATS{1'b0}};
   assign finish = stop;
   assign err_valid = take && r_err;
-  assign err_ofs = cur_ofs;
+  assign err_ofs = cur_ofs_reg;
 
 endmodule
