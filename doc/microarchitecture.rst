@@ -619,4 +619,3 @@ ascending offset for ``emap`` = 0, and valid run entries in entry order for
 ``emap`` = 1. Two entries with the same offset are read twice, but the
 buffer keeps one beat per offset, so both are written back with the later
 data.
-
