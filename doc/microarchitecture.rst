@@ -494,7 +494,10 @@ a window of register-group bytes starting at ``src_base``.
 Every active element is aligned, so a line byte belongs to at most one entry
 and the element map needs only a compare of the slot bits of each offset.
 Until the payload carries its own format bit, the format is taken from the
-mode of the oldest store (``sth_mode``).
+mode of the oldest store (``sth_mode``). Segment stores are not built in stb.
+A live line of a store with more than one field stops simulation on the
+``sp_live_built`` assertion of the stb checker instead of being written from
+the wrong registers.
 
 A line buffer of a live, idempotent line holds its AW until the next line of
 the op is known. When the next line is live and on the same physical line,
