@@ -740,7 +740,7 @@ module dvl_ldal #(
   wire wbq_pop = wbq_valid_reg[wbq_rd_reg] && wbq_drained_reg[wbq_rd_reg] && !rd_pending
       && (wbq_sent_reg[wbq_rd_reg] || wbq_squash_reg[wbq_rd_reg] || cpl_take);
   // a segment item decides its fault when it is decoded, because the gather serves its later steps
-  wire take_fault = cur_segment ? seg_fault : fault_now;
+  wire take_fault = seg_item ? seg_fault : fault_now;
   wire result_write = take && !drain_reg && (take_fault || op_end);
 
   always @(posedge clk) begin
@@ -793,8 +793,8 @@ module dvl_ldal #(
     if (take && !drain_reg) begin
       wbq_fault_reg[wbq_cur_reg] <= take_fault;
       wbq_cause_reg[wbq_cur_reg*`DVL_CAUSE_W+:`DVL_CAUSE_W] <= fault_cause;
-      wbq_k_reg[wbq_cur_reg*VL_W+:VL_W] <= cur_segment ? seg_k : fault_elem;
-      wbq_tval_reg[wbq_cur_reg*64+:64] <= {wb_pl_vline, cur_segment ? seg_k_ofs : fault_ofs};
+      wbq_k_reg[wbq_cur_reg*VL_W+:VL_W] <= seg_item ? seg_k : fault_elem;
+      wbq_tval_reg[wbq_cur_reg*64+:64] <= {wb_pl_vline, seg_item ? seg_k_ofs : fault_ofs};
     end
   end
 
