@@ -47,9 +47,10 @@ whether the covering test or run has passed.
        and the op is committed, never merge, and stop at the first error.
      - ``ni_order`` (strided load with element 0 missing the TLB, indexed
        load with repeated indices, SLVERR on a middle element, device order
-       and commit checked at the AXI port); ``random_faults``
-     - fails, loads from non-idempotent regions go out as line reads before
-       commit
+       and commit checked at the AXI port); ``ni_store`` for stores;
+       ``random_faults``
+     - ``ni_store`` passes; ``ni_order`` fails, loads from non-idempotent
+       regions go out as line reads before commit
    * - R4
      - A walk outstanding across a change of ASID or mode returns afterwards
        and is installed under the new address space.
@@ -95,7 +96,7 @@ whether the covering test or run has passed.
        line boundary, or one non-idempotent element. vstart is the first
        active element of the failing transaction, stated as a known limit.
      - ``fault_unit`` (SLVERR and DECERR on the first, last and lane-boundary elements of unit-stride stores); ``fault_stride`` and ``fault_index`` (the same for strided and indexed stores); the stb checker's one-transaction rule
-     - unit-stride passes; strided and indexed fail until built
+     - unit-stride passes; strided passes on edge and fails on server (a masked store faults on a masked-off element); indexed fails (wrong index bytes on edge, an agen checker failure on server)
    * - R9
      - An LMUL=8 stream larger than the TLB reach with 4 KB pages misses on
        every new page and stalls for a 40-cycle walk, about 60% of the port

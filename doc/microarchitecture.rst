@@ -114,13 +114,20 @@ Channels
      - trk and axi
      - read request (line, or one element when ``ld_ar_single``) with ID =
        tracker index, and read beats with an error bit for SLVERR or DECERR
+   * - ``slot_head``
+     - trk to tlb
+     - index of the write-back head slot, the oldest slot not yet consumed.
+       tlb releases a non-idempotent request only when its slot equals it
+       and its op is committed
    * - ``wb_*``
      - trk to ldal
      - valid/ready. The head slot as items in order. A LIVE slot gives one
        item per beat that holds an active byte, in beat order, each after
        its beat arrived. FAULT, DEAD and END slots give one item with no
        data. ``wb_beat_last`` marks the last item of a slot, after which
-       trk advances the head and releases the buffer reference
+       trk advances the head and releases the buffer reference. An item with
+       ``wb_err`` covers the line offsets from ``wb_err_ofs`` to the end of
+       its beat
    * - ``cancel_*``
      - ldal to agen, tlb, trk
      - pulse, one cycle after the head takes the first faulting item of op
@@ -200,6 +207,10 @@ Replay slot payload
      - data element width of the op, log2 bytes
    * - ``emap``
      - 1 when ``map`` holds element entries, 0 when it is a byte mask
+   * - ``beats``
+     - the beats of the line that hold an active byte, beat 0 when none.
+       trk keeps it in a flop array beside the slot state, because the head
+       needs it a cycle before the payload RAM can be read
 
 A run never spans a page, and the elements of one slot lie in
 non-decreasing beat order, so a beat error always falls after every element
@@ -346,7 +357,7 @@ event is marked as if it had been in flight, and M2 compares its own line
 with the written lines in that cycle, so a hit is refused in the cycle of the
 event as well as after it.
 
-The marking is not registered, which is why no timing margin against younger
+The marking is not registered, so no timing margin against younger
 loads is needed. For reference, a load younger than the store to a written
 line is held by the start gate or parked on the store signature until the
 store completes. stb presents the completion (``st_cpl_valid``) at the
@@ -550,7 +561,10 @@ Otherwise the gather slot keeps the rest of the run, starting at the
 repeating element, and the buffer is written. An END or FAULT line never
 joins. An indexed store with repeated addresses therefore ends a transaction
 at each repeat, and the transaction records its first active element and
-that element's virtual address for the AXI error report.
+that element's virtual address for the AXI error report. The join decision
+is registered and acted on only when neither the gather slot nor the line
+buffer changed in the cycle before, which keeps it off the ``sp_ready`` and
+AW paths at the cost of one cycle per transaction.
 
 Non-idempotent lines are written one element per transaction. A cursor walks
 the elements of the line in element order: by line offset for a byte map, and
@@ -572,3 +586,37 @@ by entry for an element map.
        and its lines (``st_wdone_*``)
    * - ``cpl_*``
      - the completion presented on ``st_cpl_*``
+
+Non-idempotent requests
+-----------------------
+
+tlb parks a LIVE request whose page is non-idempotent until its slot is the
+write-back head (``slot_head``) and its op is committed. Both conditions are
+taken in T1, because neither can change back before the slot is filled. A
+parked entry wakes when both hold, passes T1 and T2 again and leaves with
+``tk_ni``. The head cannot pass an unfilled slot, so at most one
+non-idempotent request is between tlb and the head at a time, and every
+earlier slot of the op has been written back (or the op cancelled, in which
+case the cancellation reaches the park queue no later than the head moves).
+
+In trk a non-idempotent request never merges. A hit on any tracker holds M2
+until that tracker frees. A miss allocates a tracker, which is marked
+no-merge, and a buffer, and starts the element sequencer (``dvl_trk_ni``)
+instead of a line read. The sequencer reads the slot's ``map``, ``eew`` and
+``emap`` through the payload port, which the head does not use while its
+slot is unfilled. It issues one single-element read at a time (``ld_ar_single``,
+ARSIZE = ``eew``, ARID = the tracker), waits for its response and merges the
+element's bytes into a beat register, which it writes to the buffer on
+every response. A beat is marked arrived once an element of a later beat
+has been read, and every beat once the slot stops. The slot stops after its
+last element or at the first error response. The error bit is then set on
+the beat of the failing element and every later beat, and ``wb_err_ofs`` of
+the failing beat's item names the failing element's line offset. Line reads
+wait while the sequencer has a request for the shared AR skid.
+
+Elements are taken in map order: element starts of the byte mask in
+ascending offset for ``emap`` = 0, and valid run entries in entry order for
+``emap`` = 1. Two entries with the same offset are read twice, but the
+buffer keeps one beat per offset, so both are written back with the later
+data.
+

@@ -126,7 +126,8 @@ reported but do not fail the target.
        unit-stride loads (plain and fault-only-first) and stores, strided
        ones with positive, negative and zero stride, and ordered and
        unordered indexed ones with index EEW 8 to 64. Each op gets fresh
-       pages, and the test counts that every planned fault was taken.
+       pages, and the test checks that the model expects exactly the
+       planned faults.
        ``fault_unit`` also runs misaligned bases into a line whose first
        beat returns DECERR
    * - ``sfence_walk``
@@ -169,9 +170,10 @@ reported but do not fail the target.
    * - ``index_repeat``
      - ordered and unordered indexed stores with repeated addresses, each
        followed by a load of its line
-   * - ``flush_contiguous``, ``flush_mix``
-     - generated ops (the contiguous classes, and every class) under a
-       flush every 70 cycles on average, no backpressure and slow memory
+   * - ``flush_contiguous``, ``flush_mix``, ``flush_unsegmented``
+     - generated ops (the contiguous classes, every class, and every class
+       but segments) under a flush every 70 cycles on average, no
+       backpressure and slow memory
    * - ``random_contiguous``
      - 2,000 generated unit-stride, whole-register, mask and
        fault-only-first loads and stores with flushes, fences and
@@ -198,11 +200,13 @@ reported but do not fail the target.
        from vstart = k, and ops of every class that trap at k and then run
        again from vstart = k once the page is mapped or the error removed
        (``ff_resume_seg`` for segment, strided and indexed ops)
-   * - ``ni_order``
+   * - ``ni_order``, ``ni_store``
      - non-idempotent regions: a strided load whose element 0 misses the
        TLB (or has no mapping) while the later ones hit, indexed loads and
        stores with repeated indices, an SLVERR or DECERR on a middle element,
-       unit-stride and segment loads and stores, all with commits held back
+       unit-stride and segment loads and stores, all with commits held back.
+       ``ni_store`` writes device memory with unit-stride, whole-register
+       and mask stores alone, some with an SLVERR or DECERR
    * - ``attr_table``
      - attribute table writes between unit-stride loads and stores:
        no-load and no-store regions of sizes below 12, 12 to 30 and above
@@ -249,6 +253,12 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches.
+
+The reference model reads the AXI error map when an op is dispatched, and
+the memory when a read or write is accepted, so tests change the map only
+while no live op still has to read or write the beats concerned. A stale translation is
+caught by its data, because the old and the new page hold different bytes.
+AR and AW addresses are not compared with the model's translations.
 
 Performance
 -----------
@@ -311,6 +321,10 @@ a one-element load, and counting starts once that load has drained.
 The gather tests also check that exactly four lane bytes were written per
 element, and the missing-element test that at least one walk was made per
 element placed to miss.
+
+Every test runs on seed 1 in both shipped builds. ``perf_gather_miss`` also
+runs on seed 2 in the server build, where it misses its target and is listed
+in ``dv/tests/known_issues.txt``.
 
 Reference programs
 ------------------
@@ -507,3 +521,9 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches.
+
+The reference model reads the AXI error map when an op is dispatched, and
+the memory when a read or write is accepted, so tests change the map only
+while no live op still has to read or write the beats concerned. A stale translation is
+caught by its data, because the old and the new page hold different bytes.
+AR and AW addresses are not compared with the model's translations.

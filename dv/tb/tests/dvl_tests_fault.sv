@@ -63,11 +63,6 @@ class dvl_test_window_base extends dvl_test_base;
     return (((pte >> 10) & 64'h0fff_ffff_ffff) << 12) | (va & 64'hfff);
   endfunction
 
-  function bit [1:0] error_resp();
-    variant++;
-    return variant % 2 ? 2'b10 : 2'b11;
-  endfunction
-
   // a translation fault on page va: unmapped or without A, or a walker access fault from a pte
   // read error or a leaf ppn beyond PA_W
   function void fault_page(dvl_env env, u64_t va, dvl_fault_kind_e kind);
@@ -162,11 +157,15 @@ class dvl_test_window_base extends dvl_test_base;
   virtual function void act(dvl_env env, int step);
   endfunction
 
-  // faulting ops are flushed behind and retried, so each planned fault completes once
+  // the model must expect exactly the planned faults, so a misplaced fault cannot pass unseen
+  function void check_planned(dvl_env env);
+    if (env.sb.expected_faults != planned_faults)
+      env.fail($sformatf("%s: the model expects %0d traps and trims, %0d faults planned", name,
+                         env.sb.expected_faults, planned_faults));
+  endfunction
+
   virtual function void final_check(dvl_env env);
-    if (env.traps + env.trims != planned_faults)
-      env.fail($sformatf("%s: %0d traps and trims, %0d faults planned", name, env.traps + env.trims,
-                         planned_faults));
+    check_planned(env);
   endfunction
 endclass
 
@@ -411,6 +410,12 @@ class dvl_test_corner_base extends dvl_test_window_base;
     env.add(item);
   endfunction
 
+  // vl cut to vlmax, so fixed lengths stay legal in the small builds
+  function dvl_uop fit(dvl_env env, dvl_uop op);
+    if (op.vl > dvl_op_util::vlmax(op, env.cfg.vlen)) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+    return op;
+  endfunction
+
   // a byte load of up to bytes, cut to vlmax
   function dvl_uop line_load(dvl_env env, u64_t va, int bytes);
     dvl_uop op;
@@ -463,7 +468,7 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
       endcase
       add_action(env, round, 1);
       env.add(item_of(line_load(env, va, 256)));
-      item = item_of(unit_op(1, 32, 32, 1, 16, 0, va + 64'h400));
+      item = item_of(fit(env, unit_op(1, 32, 32, 1, 16, 0, va + 64'h400)));
       env.add(item);
       env.add(item_of(line_load(env, va + 64'h3f0, 96)));
     end
@@ -593,7 +598,7 @@ class dvl_test_flush_decerr extends dvl_test_corner_base;
       env.add(item);
       add_action(env, round, 1);
       env.add(item_of(line_load(env, line, 64)));
-      env.add(item_of(unit_op(0, 32, 32, 0, 4, 0, line + 64'h20)));
+      env.add(item_of(fit(env, unit_op(0, 32, 32, 0, 4, 0, line + 64'h20))));
     end
   endfunction
 
@@ -661,7 +666,7 @@ class dvl_test_walk_order extends dvl_test_corner_base;
              reversed, first_pages.size(), ctl.most_outstanding);
     if (ctl.most_outstanding > 1 && reversed == 0)
       env.fail("walk_order: no round had the later page's walk answered first");
-    super.final_check(env);
+    check_planned(env);
   endfunction
 endclass
 
@@ -723,7 +728,7 @@ class dvl_test_superpage extends dvl_test_corner_base;
     add_action(env, 1, 0);
     for (int page = 0; page < 8; page++) begin
       env.add(item_of(line_load(env, region + (u64_t'(page) << 12) + 64'h200, 512)));
-      env.add(item_of(unit_op(1, 64, 64, 0, 4, 0, region + (u64_t'(page) << 12) + 64'h600)));
+      env.add(item_of(fit(env, unit_op(1, 64, 64, 0, 4, 0, region + (u64_t'(page) << 12) + 64'h600))));
     end
     for (int page = 0; page < 8; page++) env.add(item_of(line_load(env, region + (u64_t'(page) << 12) + 64'h600, 64)));
   endfunction
@@ -827,8 +832,36 @@ endclass
 
 // heavy random flushes under full traffic; no squashed store may write and no squashed load may land
 class dvl_test_flush_storm extends dvl_test_random_mix;
+  bit no_segment;
+
+  // every class but segments, from the shared generator
+  function void unsegmented(dvl_env env);
+    dvl_uop op;
+    dvl_op_item item;
+    op_count = 2000;
+    apply_plusargs();
+    use_paged(env, 4'd8, 64'h0000_0012_3400_0000, 32);
+    gen = new(env.cfg);
+    gen.add_window(region_va, region_va + u64_t'(region_bytes));
+    gen.nf_max = 1;
+    gen.index_max = 16 * 1024;
+    for (int i = 0; i < op_count; i++) begin
+      op = null;
+      for (int attempt = 0; attempt < 20 && op == null; attempt++)
+        op = gen.gen(dvl_op_kind_e'(env.rng.range(0, 7)), env.rng.chance(40));
+      if (op == null) continue;
+      item = item_of(op);
+      take_sources(env, op, item);
+      op.vd = -1;
+      op.vs2 = -1;
+      op.v0 = -1;
+      env.add(item);
+    end
+  endfunction
+
   virtual function void configure(dvl_env env);
-    super.configure(env);
+    if (no_segment) unsegmented(env);
+    else super.configure(env);
     no_backpressure(env);
     env.knobs.rd_lat_min = 20;
     env.knobs.rd_lat_max = 80;
@@ -872,7 +905,7 @@ class dvl_test_prefetch_fault extends dvl_test_corner_base;
       add_drain(env);
       add_action(env, round, 0);
       env.add(item_of(line_load(env, page_va + 64'h1000 + u64_t'(64 * env.rng.range(0, 56)), 256)));
-      env.add(item_of(unit_op(1, 64, 64, 0, 2, 0, page_va + 64'h1800)));
+      env.add(item_of(fit(env, unit_op(1, 64, 64, 0, 2, 0, page_va + 64'h1800))));
     end
   endfunction
 
