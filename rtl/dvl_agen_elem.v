@@ -263,11 +263,11 @@ module dvl_agen_elem #(
       s0_addend_reg <= in_stride;
       s0_rem_reg <= in_indexed ? {VL_W{1'b0}} : in_first;
     end else if (s0_rem_reg != {VL_W{1'b0}}) begin
-      if (s0_rem_reg[0]) s0_acc_reg <= s0_acc_reg + s0_addend_reg;
+      if (s0_rem_reg[0]) s0_acc_reg <= add_split(s0_acc_reg, s0_addend_reg);
       s0_addend_reg <= s0_addend_reg << 1;
       s0_rem_reg <= s0_rem_reg >> 1;
     end
-    s0_triple_reg <= s0_stride_reg + (s0_stride_reg << 1);
+    s0_triple_reg <= add_split(s0_stride_reg, s0_stride_reg << 1);
   end
 
   // mask and index row streams
@@ -492,7 +492,7 @@ module dvl_agen_elem #(
       if (seq_seg_end) begin
         seq_pos_reg <= seq_pos_next[VL_W-1:0];
         seq_field_reg <= 3'd0;
-        seq_acc_reg <= seq_acc_reg + seq_step_reg;
+        seq_acc_reg <= add_split(seq_acc_reg, seq_step_reg);
         seq_flat_reg  <= seq_flat_reg + (seq_segment ? {{VL_W - 4{1'b0}}, seq_fields - {1'b0, seq_field_reg}} : seq_group);
       end else begin
         seq_field_reg <= seq_field_reg + N[2:0];
@@ -624,7 +624,7 @@ module dvl_agen_elem #(
 
   reg [N*64-1:0] a1_addr;
   always @* begin
-    for (i = 0; i < N; i = i + 1) a1_addr[i*64+:64] = a1_p_reg[i*64+:64] + a1_q_reg[i*64+:64];
+    for (i = 0; i < N; i = i + 1) a1_addr[i*64+:64] = add_split(a1_p_reg[i*64+:64], a1_q_reg[i*64+:64]);
   end
 
   wire q_room;

@@ -6,3 +6,17 @@ function automatic age_younger;
     age_younger = (a != b) && (((a - b) & {1'b1, {(AGE_W - 1) {1'b0}}}) == {AGE_W{1'b0}});
   end
 endfunction
+
+// 64-bit sum with the upper half chosen by the lower carry, because a plain 64-bit add maps to a
+// carry chain just over one cycle at the slow corner
+function automatic [63:0] add_split;
+  input [63:0] a;
+  input [63:0] b;
+  begin
+    add_split = {
+      (({1'b0, a[31:0]} + {1'b0, b[31:0]}) >> 32) != 33'd0
+          ? a[63:32] + b[63:32] + 32'd1 : a[63:32] + b[63:32],
+      a[31:0] + b[31:0]
+    };
+  end
+endfunction
