@@ -1576,6 +1576,14 @@ resource. Where it says "free", the testbench accepts either order.
    * - completion and flush in one cycle
      - the completion of a squashed op may be taken and is discarded
 
+Because only one write transaction is outstanding and the next AW waits for
+the B of the one before, stores drain at one transaction (one line, or two
+for a segment that straddles a line) per write round trip, whatever the port
+width. At a 60-cycle write response latency this is about 1.5% of the server
+port and 5.6% of the edge port (``perf_store``). The rule is what makes a
+store fault precise to the transaction, and no store throughput is
+specified.
+
 A load does not start until every older store has been translated once
 (pass 1). Two checks then decide whether it waits for an older store that has
 not completed. A unit-stride, fault-only-first, whole-register or mask load
