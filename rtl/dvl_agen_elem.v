@@ -798,8 +798,9 @@ module dvl_agen_elem #(
   reg [5:0] run_top_ofs_reg;
 
   // op state moves to the head group when it is an op's first
+  // a pending misalign still belongs to the current op, so the next op's first group waits behind it
   reg head_started_reg;
-  wire g_start = g_valid && g_first && !head_started_reg;
+  wire g_start = g_valid && g_first && !head_started_reg && !run_misalign_reg;
   wire [AGE_W-1:0] op_age_now = g_start ? g_age : cur_age_reg;
   wire [1:0] op_eew_now = g_start ? g_eew : cur_eew_reg;
   wire op_live = !cur_done_reg || g_start;
@@ -931,7 +932,7 @@ module dvl_agen_elem #(
   wire b_go = !emit || c_free;
 
   // the group leaves when the search reaches its end with nothing left to emit, or the op is over
-  wire g_drop = g_valid && !g_mine;
+  wire g_drop = g_valid && !g_mine && !run_misalign_reg;
   wire g_retire_normal = normal && !start_misalign && (cut1_found ? (!cut2_found && !g_last) : 1'b1);
   wire g_retire_misalign = g_mine && (start_misalign || open_misalign) && !b_stop;
   assign q_pop = b_go && (g_drop || (g_mine && b_stop) || g_retire_normal || g_retire_misalign);
