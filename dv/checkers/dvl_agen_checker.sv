@@ -18,6 +18,11 @@ module dvl_agen_checker #(
     input ld_start,
     input agen_ld_ready,
     input [AGE_W-1:0] ld_op_age,
+    input [`DVL_MODE_W-1:0] ld_op_mode,
+    input ld_fault_valid,
+    input [AGE_W-1:0] ld_fault_age,
+    input cancel_valid,
+    input [AGE_W-1:0] cancel_age,
     input st_op_ready,
     input slot_alloc_valid,
     input slot_alloc_ready,
@@ -237,6 +242,11 @@ module dvl_agen_checker #(
       $display("%t agen slot %0d age %0d kind %0d last %0d emap %0d elem %0d count %0d vline %h map %h", $time,
                slot_tail, ldreq_age, slot_pl_kind, slot_pl_last, slot_pl_emap, slot_pl_elem, slot_pl_count,
                slot_pl_vline, slot_pl_map);
+    if (!rst && trace_on && ld_start)
+      $display("%t agen load start age %0d mode %0d open %0d", $time, ld_op_age, ld_op_mode, open_count);
+    if (!rst && trace_on && (ld_fault_valid || cancel_valid || s_flush_valid))
+      $display("%t agen stop fault %0d age %0d cancel %0d age %0d flush %0d age %0d", $time, ld_fault_valid,
+               ld_fault_age, cancel_valid, cancel_age, s_flush_valid, s_flush_age);
     if (!rst && trace_on && streq_valid && streq_ready)
       $display("%t agen store age %0d kind %0d last %0d emap %0d elem %0d count %0d vaddr %h map %h", $time,
                streq_age, streq_kind, streq_last, streq_emap, streq_elem, streq_count, streq_vaddr, streq_map);
@@ -270,6 +280,11 @@ bind dvl_agen dvl_agen_checker #(
     .ld_start(ld_start),
     .agen_ld_ready(agen_ld_ready),
     .ld_op_age(ld_op_age),
+    .ld_op_mode(ld_op_mode),
+    .ld_fault_valid(ld_fault_valid),
+    .ld_fault_age(ld_fault_age),
+    .cancel_valid(cancel_valid),
+    .cancel_age(cancel_age),
     .st_op_ready(st_op_ready),
     .slot_alloc_valid(slot_alloc_valid),
     .slot_alloc_ready(slot_alloc_ready),
