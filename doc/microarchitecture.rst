@@ -255,7 +255,8 @@ Element generator pipeline
    * - A2
      - misalignment check, and the link of each element to the previous
        active element of the op (same line, and for loads a beat not below
-       its beat, for stores an offset at or above its last byte + 1)
+       its beat and an offset not yet in the run, for stores an offset at
+       or above its last byte + 1)
    * - queue
      - two groups, so the ready path into A2 is a registered count
    * - run builder
@@ -283,6 +284,8 @@ the next active element when:
 
 * the element lies in another line,
 * on a load, its beat is lower than the previous active element's beat,
+* on a load, its line offset is that of an active element already in the
+  run,
 * on a store, its first byte is not above the last byte of the previous
   active element (repeated, overlapping or descending addresses),
 * the run already spans RUN_MAX flat elements, or
@@ -290,10 +293,19 @@ the next active element when:
 
 A misaligned active element closes the open run and is sent as a MISALIGN
 request with the last flag, after every active element below it has been
-requested. Elements are aligned or trap, so no element crosses a line. The
-rules for the store side make each store run rise strictly in address, so
-``vaddr`` is its lowest byte and ``vend`` its highest. A store with
-descending addresses is therefore sent one element per request.
+requested. The first group of the next op waits in the group queue until the
+MISALIGN request is out. Elements are aligned or trap, so no element crosses
+a line. The rules for the store side make each store run rise strictly in
+address, so ``vaddr`` is its lowest byte and ``vend`` its highest. A store
+with descending addresses is therefore sent one element per request.
+
+The trackers read the elements of a non-idempotent load one at a time but
+keep one copy of the data per line offset. A repeated offset therefore
+starts a new load run, so each read fills its own slot. A2 keeps a 64-bit
+map of the offsets in the open run for this check. The map is cleared at
+every break A2 makes, and a break made later by the run builder
+only leaves it holding extra offsets, which can split a run but never joins
+two elements at one offset.
 
 The run builder keeps the open run and a position in the head group. In
 one cycle it finds the first break at or after that position, sends the
@@ -322,8 +334,8 @@ every 16 cycles. The generator therefore supplies 1 element per cycle in the
 server build, above the required 0.8, with the tracker budget (64 trackers
 held about 64 cycles) as the bound downstream. The edge build supplies 1
 element per cycle against a port limit of 0.25 lines per cycle (four beats a
-line). These figures come from the pipeline structure and have not been
-measured by a performance test.
+line). The gather performance test (seed 1) measures 1.00 elements per
+cycle in the server build and 0.24 in the edge build.
 
 Tracker match
 -------------

@@ -659,12 +659,15 @@ module dvl_agen_elem #(
   reg carry_valid_reg;
   reg [57:0] carry_line_reg;
   reg [5:0] carry_ofs_reg;
+  reg [63:0] carry_seen_reg;
 
+  reg [N-1:0] a2_near;
   reg [N-1:0] a2_link;
   reg [N-1:0] a2_misalign;
   reg prev_valid;
   reg [57:0] prev_line;
   reg [5:0] prev_ofs;
+  reg [63:0] prev_seen;
   wire [6:0] a2_bytes = 7'd1 << a2_eew_reg;
   wire [2:0] a2_low_mask = (3'b001 << a2_eew_reg) - 3'b001;
 
@@ -672,7 +675,7 @@ module dvl_agen_elem #(
     prev_valid = carry_valid_reg && !a2_first_reg;
     prev_line  = carry_line_reg;
     prev_ofs   = carry_ofs_reg;
-    for (i = 0; i < N; i = i + 1) begin : link_build
+    for (i = 0; i < N; i = i + 1) begin : near_build
       reg [63:0] addr;
       reg [6:0] prev_end;
       reg order_ok;
@@ -680,12 +683,41 @@ module dvl_agen_elem #(
       prev_end = {1'b0, prev_ofs} + a2_bytes;
       if (STORE != 0) order_ok = {1'b0, addr[5:0]} >= prev_end;
       else order_ok = ({1'b0, addr[5:0]} >> BEAT_LOG) >= ({1'b0, prev_ofs} >> BEAT_LOG);
-      a2_link[i] = prev_valid && addr[63:6] == prev_line && order_ok;
+      a2_near[i] = prev_valid && addr[63:6] == prev_line && order_ok;
       a2_misalign[i] = (addr[2:0] & a2_low_mask) != 3'd0;
       if (a2_active_reg[i]) begin
         prev_valid = 1'b1;
         prev_line  = addr[63:6];
         prev_ofs   = addr[5:0];
+      end
+    end
+  end
+
+  // a load run holds one copy per line offset, so a repeated offset starts a new run
+  integer j;
+  always @* begin
+    for (i = 0; i < N; i = i + 1) begin : repeat_build
+      reg repeated;
+      reg in_run;
+      repeated = 1'b0;
+      in_run   = 1'b1;
+      for (j = N - 1; j >= 0; j = j - 1) begin
+        if (j < i) begin
+          if (in_run && a2_active_reg[j] && a2_addr_reg[j*64+:6] == a2_addr_reg[i*64+:6]) repeated = 1'b1;
+          if (a2_active_reg[j] && !a2_link[j]) in_run = 1'b0;
+        end
+      end
+      if (in_run && carry_seen_reg[a2_addr_reg[i*64+:6]]) repeated = 1'b1;
+      a2_link[i] = a2_near[i] && (STORE != 0 || !repeated);
+    end
+  end
+
+  always @* begin
+    prev_seen = carry_seen_reg;
+    for (i = 0; i < N; i = i + 1) begin
+      if (a2_active_reg[i]) begin
+        if (!a2_link[i]) prev_seen = 64'd0;
+        prev_seen[a2_addr_reg[i*64+:6]] = 1'b1;
       end
     end
   end
@@ -702,6 +734,7 @@ module dvl_agen_elem #(
     if (a2_go) begin
       carry_line_reg <= prev_line;
       carry_ofs_reg  <= prev_ofs;
+      carry_seen_reg <= prev_seen;
     end
   end
 

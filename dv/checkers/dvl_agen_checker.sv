@@ -79,9 +79,11 @@ module dvl_agen_checker #(
     int entry;
     int ofs;
     logic [6:0] field;
+    logic [63:0] seen;
     bit ok;
     ok = count >= 1 && count <= RUN_MAX && map[ENTRY_W-1] && map[63:RUN_MAX*ENTRY_W] == '0;
     last_ofs = -1;
+    seen = '0;
     for (entry = 0; entry < RUN_MAX; entry++) begin
       field = map[entry*ENTRY_W+:ENTRY_W];
       ofs = int'(field[5:0]);
@@ -92,6 +94,9 @@ module dvl_agen_checker #(
           if (store && ofs < last_ofs + (1 << eew)) ok = 0;
           if (!store && (ofs >> BEAT_LOG) < (last_ofs >> BEAT_LOG)) ok = 0;
         end
+        // one element per line offset in a load run
+        if (seen[ofs]) ok = 0;
+        seen[ofs] = 1'b1;
         last_ofs = ofs;
       end
     end
