@@ -264,8 +264,10 @@ Element generator pipeline
    * - request
      - one request register in front of the TLB port and the slot ring
 
-An indexed op whose index row is narrower than NADDR indices (one lane with
-64-bit indices) uses groups of as many elements as one row holds.
+The group queue, the run builder and the request register are placed in
+their own module (``dvl_agen_runs``). An indexed op whose index row is
+narrower than NADDR indices (one lane with 64-bit indices) uses groups of as
+many elements as one row holds.
 
 Mask and index rows are read on lane port A through a small row stream per
 kind (two mask rows and four index rows in flight or buffered). A stream

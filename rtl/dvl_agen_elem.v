@@ -738,383 +738,63 @@ module dvl_agen_elem #(
     end
   end
 
-  // group queue ahead of the run builder, two entries so the ready path stays registered
-  reg [1:0] q_first_reg;
-  reg [1:0] q_last_reg;
-  reg [1:0] q_kill_reg;
-  reg [1:0] q_dead_reg;
-  reg [2*AGE_W-1:0] q_age_reg;
-  reg [2*TAG_W-1:0] q_tag_reg;
-  reg [3:0] q_eew_reg;
-  reg [2*VL_W-1:0] q_flat_reg;
-  reg [2*VL_W-1:0] q_flat_end_reg;
-  reg [2*N-1:0] q_active_reg;
-  reg [2*N-1:0] q_link_reg;
-  reg [2*N-1:0] q_misalign_reg;
-  reg [2*N*64-1:0] q_addr_reg;
-  reg q_head_reg;
-  reg q_tail_reg;
-  reg [1:0] q_count_reg;
-  wire q_pop;
-  assign q_room = q_count_reg != 2'd2;
+  // group queue, run builder and request register
+  wire runs_busy;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      q_head_reg  <= 1'b0;
-      q_tail_reg  <= 1'b0;
-      q_count_reg <= 2'd0;
-    end else begin
-      if (a2_go) q_tail_reg <= !q_tail_reg;
-      if (q_pop) q_head_reg <= !q_head_reg;
-      q_count_reg <= q_count_reg + {1'b0, a2_go} - {1'b0, q_pop};
-    end
-  end
+  dvl_agen_runs #(
+      .NADDR(NADDR),
+      .VL_W(VL_W),
+      .AGE_W(AGE_W),
+      .TAG_W(TAG_W),
+      .STORE(STORE),
+      .RUN_MAX(RUN_MAX),
+      .MAP_W(MAP_W),
+      .COUNT_W(COUNT_W)
+  ) u_runs (
+      .clk(clk),
+      .rst(rst),
+      .flush_valid(flush_valid),
+      .flush_age(flush_age),
+      .stop_valid(stop_valid),
+      .stop_age(stop_age),
+      .stop2_valid(stop2_valid),
+      .stop2_age(stop2_age),
+      .in_valid(a2_go),
+      .in_room(q_room),
+      .in_first(a2_first_reg),
+      .in_last(a2_last_reg),
+      .in_kill(a2_kill_reg),
+      .in_dead(a2_dead_reg || a2_flushed),
+      .in_age(a2_age_reg),
+      .in_tag(a2_tag_reg),
+      .in_eew(a2_eew_reg),
+      .in_flat(a2_flat_reg),
+      .in_flat_end(a2_flat_end_reg),
+      .in_active(a2_active_reg),
+      .in_link(a2_link),
+      .in_misalign(a2_misalign),
+      .in_addr(a2_addr_reg),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_age(req_age),
+      .req_tag(req_tag),
+      .req_kind(req_kind),
+      .req_last(req_last),
+      .req_dead(req_dead),
+      .req_vaddr(req_vaddr),
+      .req_vend(req_vend),
+      .req_elem(req_elem),
+      .req_ofs(req_ofs),
+      .req_map(req_map),
+      .req_count(req_count),
+      .req_eew(req_eew),
+      .busy(runs_busy)
+  );
 
-  always @(posedge clk) begin
-    if (a2_go) begin
-      q_first_reg[q_tail_reg] <= a2_first_reg;
-      q_last_reg[q_tail_reg] <= a2_last_reg;
-      q_kill_reg[q_tail_reg] <= a2_kill_reg;
-      q_age_reg[q_tail_reg*AGE_W+:AGE_W] <= a2_age_reg;
-      q_tag_reg[q_tail_reg*TAG_W+:TAG_W] <= a2_tag_reg;
-      q_eew_reg[q_tail_reg*2+:2] <= a2_eew_reg;
-      q_flat_reg[q_tail_reg*VL_W+:VL_W] <= a2_flat_reg;
-      q_flat_end_reg[q_tail_reg*VL_W+:VL_W] <= a2_flat_end_reg;
-      q_active_reg[q_tail_reg*N+:N] <= a2_active_reg;
-      q_link_reg[q_tail_reg*N+:N] <= a2_link;
-      q_misalign_reg[q_tail_reg*N+:N] <= a2_misalign;
-      q_addr_reg[q_tail_reg*N*64+:N*64] <= a2_addr_reg;
-    end
-  end
-
-  integer k;
-  always @(posedge clk) begin
-    for (k = 0; k < 2; k = k + 1) begin
-      if (a2_go && q_tail_reg == k[0]) q_dead_reg[k] <= a2_dead_reg || a2_flushed;
-      else if (flush_valid && age_younger(q_age_reg[k*AGE_W+:AGE_W], flush_age))
-        q_dead_reg[k] <= 1'b1;
-    end
-  end
-
-  wire g_valid = q_count_reg != 2'd0;
-  wire g_first = q_first_reg[q_head_reg];
-  wire g_last = q_last_reg[q_head_reg];
-  wire g_kill = q_kill_reg[q_head_reg];
-  wire g_dead = q_dead_reg[q_head_reg];
-  wire [AGE_W-1:0] g_age = q_age_reg[q_head_reg*AGE_W+:AGE_W];
-  wire [TAG_W-1:0] g_tag = q_tag_reg[q_head_reg*TAG_W+:TAG_W];
-  wire [1:0] g_eew = q_eew_reg[q_head_reg*2+:2];
-  wire [VL_W-1:0] g_flat = q_flat_reg[q_head_reg*VL_W+:VL_W];
-  wire [VL_W-1:0] g_flat_end = q_flat_end_reg[q_head_reg*VL_W+:VL_W];
-  wire [N-1:0] g_active = q_active_reg[q_head_reg*N+:N];
-  wire [N-1:0] g_link = q_link_reg[q_head_reg*N+:N];
-  wire [N-1:0] g_misalign = q_misalign_reg[q_head_reg*N+:N];
-  wire [N*64-1:0] g_addr = q_addr_reg[q_head_reg*N*64+:N*64];
-
-  // run builder
-  reg cur_done_reg;
-  reg cur_stop_reg;
-  reg cur_dead_reg;
-  reg [AGE_W-1:0] cur_age_reg;
-  reg [TAG_W-1:0] cur_tag_reg;
-  reg [1:0] cur_eew_reg;
-  reg [VL_W-1:0] cur_flat_end_reg;
-  reg [P_W-1:0] ptr_reg;
-
-  reg run_valid_reg;
-  reg run_misalign_reg;
-  reg [VL_W-1:0] run_elem_reg;
-  reg [57:0] run_line_reg;
-  reg [5:0] run_ofs_reg;
-  reg [RMAP_W-1:0] run_map_reg;
-  reg [RIDX_W-1:0] run_top_reg;
-  reg [5:0] run_top_ofs_reg;
-
-  // op state moves to the head group when it is an op's first
-  // a pending misalign still belongs to the current op, so the next op's first group waits behind it
-  reg head_started_reg;
-  wire g_start = g_valid && g_first && !head_started_reg && !run_misalign_reg;
-  wire [AGE_W-1:0] op_age_now = g_start ? g_age : cur_age_reg;
-  wire [1:0] op_eew_now = g_start ? g_eew : cur_eew_reg;
-  wire op_live = !cur_done_reg || g_start;
-  wire b_stop_hit = (stop_valid && stop_age == op_age_now) || (stop2_valid && stop2_age == op_age_now);
-  wire b_flushed = flush_valid && age_younger(op_age_now, flush_age);
-  wire g_mine = g_valid && (g_start || (!cur_done_reg && (!g_first || head_started_reg)));
-  wire b_squash = (cur_dead_reg && !cur_done_reg) || b_flushed || (g_mine && g_dead);
-  wire b_stop = op_live && ((cur_stop_reg && !cur_done_reg) || b_squash || (STORE == 0 && b_stop_hit) || (g_mine && g_kill));
-
-  wire c_free;
-
-  // break search from the pointer
-  reg [N-1:0] cand;
-  reg [P_W-1:0] first_active;
-  reg any_active;
-  reg [63:0] first_addr;
-  reg first_addr_misalign;
-  reg [VL_W:0] base_elem;
-  reg [N-1:0] brk;
-  reg [P_W-1:0] cut1;
-  reg cut1_found;
-  reg [63:0] cut1_addr;
-  reg cut1_misalign;
-  reg [N-1:0] brk2;
-  reg [P_W-1:0] cut2;
-  reg cut2_found;
-  reg [N*RIDX_W-1:0] entry_index;
-  reg [N-1:0] entry_fits;
-
-  always @* begin
-    for (i = 0; i < N; i = i + 1) cand[i] = g_active[i] && i >= ptr_reg;
-    first_active = N[P_W-1:0];
-    any_active = 1'b0;
-    first_addr = g_addr[63:0];
-    first_addr_misalign = 1'b0;
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (cand[i]) begin
-        first_active = i[P_W-1:0];
-        any_active = 1'b1;
-        first_addr = g_addr[i*64+:64];
-        first_addr_misalign = g_misalign[i];
-      end
-    end
-    base_elem = run_valid_reg ? {1'b0, run_elem_reg} : {1'b0, g_flat} + {{VL_W + 1 - P_W{1'b0}}, first_active};
-    for (i = 0; i < N; i = i + 1) begin : fit_build
-      reg [VL_W:0] distance;
-      distance = {1'b0, g_flat} + i[VL_W:0] - base_elem;
-      entry_index[i*RIDX_W+:RIDX_W] = distance[RIDX_W-1:0];
-      entry_fits[i] = distance[VL_W:RIDX_W] == {VL_W + 1 - RIDX_W{1'b0}};
-      brk[i] = cand[i] && (run_valid_reg || i[P_W-1:0] != first_active)
-          && !(g_link[i] && !g_misalign[i] && entry_fits[i]);
-    end
-    cut1 = N[P_W-1:0];
-    cut1_found = 1'b0;
-    cut1_addr = g_addr[63:0];
-    cut1_misalign = 1'b0;
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (brk[i]) begin
-        cut1 = i[P_W-1:0];
-        cut1_found = 1'b1;
-        cut1_addr = g_addr[i*64+:64];
-        cut1_misalign = g_misalign[i];
-      end
-    end
-    for (i = 0; i < N; i = i + 1) brk2[i] = cand[i] && i > cut1 && !(g_link[i] && !g_misalign[i]);
-    cut2 = N[P_W-1:0];
-    cut2_found = 1'b0;
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (brk2[i]) begin
-        cut2 = i[P_W-1:0];
-        cut2_found = 1'b1;
-      end
-    end
-  end
-
-  // the run closed at the first break, and the run opened from it
-  reg [RMAP_W-1:0] close_map;
-  reg [RIDX_W-1:0] close_top;
-  reg [5:0] close_top_ofs;
-  reg [VL_W-1:0] close_elem;
-  reg [57:0] close_line;
-  reg [5:0] close_ofs;
-  reg [RMAP_W-1:0] open_map;
-  reg [RIDX_W-1:0] open_top;
-  reg [5:0] open_top_ofs;
-  reg [VL_W-1:0] open_elem;
-
-  always @* begin
-    close_map = run_valid_reg ? run_map_reg : {RMAP_W{1'b0}};
-    close_top = run_valid_reg ? run_top_reg : {RIDX_W{1'b0}};
-    close_top_ofs = run_top_ofs_reg;
-    close_elem = base_elem[VL_W-1:0];
-    close_line = run_valid_reg ? run_line_reg : first_addr[63:6];
-    close_ofs = run_valid_reg ? run_ofs_reg : first_addr[5:0];
-    for (i = 0; i < N; i = i + 1) begin
-      if (cand[i] && i < cut1) begin
-        close_map[entry_index[i*RIDX_W+:RIDX_W]*ENTRY_W+:ENTRY_W] = {1'b1, g_addr[i*64+:6]};
-        close_top = entry_index[i*RIDX_W+:RIDX_W];
-        close_top_ofs = g_addr[i*64+:6];
-      end
-    end
-    open_elem = g_flat + {{VL_W - P_W{1'b0}}, cut1};
-    open_map = {RMAP_W{1'b0}};
-    open_top = {RIDX_W{1'b0}};
-    open_top_ofs = cut1_addr[5:0];
-    for (i = 0; i < N; i = i + 1) begin : open_build
-      reg [RIDX_W-1:0] slot;
-      slot = i[RIDX_W-1:0] - cut1[RIDX_W-1:0];
-      if (cand[i] && i >= cut1 && i < cut2) begin
-        open_map[slot[RIDX_W-1:0]*ENTRY_W+:ENTRY_W] = {1'b1, g_addr[i*64+:6]};
-        open_top = slot[RIDX_W-1:0];
-        open_top_ofs = g_addr[i*64+:6];
-      end
-    end
-  end
-
-  // actions of the run builder
-  wire open_misalign = cut1_found && cut1_misalign;
-  wire start_misalign = !run_valid_reg && any_active && first_addr_misalign;
-  wire close_any = run_valid_reg || any_active;
-  wire normal = g_mine && !b_stop && !run_misalign_reg;
-
-  // emit: a closed run, the op's final run or end marker, a pending misalign, or the end of a stopped op
-  wire emit_stop = b_stop && STORE == 0;
-  wire emit_misalign = op_live && !b_stop && (run_misalign_reg || (normal && start_misalign));
-  wire emit_cut = normal && !start_misalign && cut1_found && close_any;
-  wire emit_final = normal && !start_misalign && !cut1_found && g_last;
-  wire emit = emit_stop || emit_misalign || emit_cut || emit_final;
-  wire b_go = !emit || c_free;
-
-  // the group leaves when the search reaches its end with nothing left to emit, or the op is over
-  wire g_drop = g_valid && !g_mine && !run_misalign_reg;
-  wire g_retire_normal = normal && !start_misalign && (cut1_found ? (!cut2_found && !g_last) : 1'b1);
-  wire g_retire_misalign = g_mine && (start_misalign || open_misalign) && !b_stop;
-  assign q_pop = b_go && (g_drop || (g_mine && b_stop) || g_retire_normal || g_retire_misalign);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cur_done_reg <= 1'b1;
-      cur_stop_reg <= 1'b0;
-      cur_dead_reg <= 1'b0;
-      run_valid_reg <= 1'b0;
-      run_misalign_reg <= 1'b0;
-      ptr_reg <= {P_W{1'b0}};
-      head_started_reg <= 1'b0;
-    end else begin
-      if (b_go && g_start) head_started_reg <= 1'b1;
-      if (q_pop) head_started_reg <= 1'b0;
-      if (b_go && g_start) begin
-        cur_done_reg <= 1'b0;
-        cur_stop_reg <= 1'b0;
-        cur_dead_reg <= 1'b0;
-      end
-      if (op_live && b_flushed) cur_dead_reg <= 1'b1;
-      if (op_live && STORE == 0 && b_stop_hit) cur_stop_reg <= 1'b1;
-      if (b_go) begin
-        if (b_stop || emit_misalign || (normal && !cut1_found && g_last)) begin
-          cur_done_reg <= 1'b1;
-          run_valid_reg <= 1'b0;
-          run_misalign_reg <= 1'b0;
-        end else if (normal && !start_misalign) begin
-          run_valid_reg <= cut1_found ? !open_misalign : close_any;
-          run_misalign_reg <= open_misalign;
-        end
-        if (q_pop) ptr_reg <= {P_W{1'b0}};
-        else if (normal && cut1_found) ptr_reg <= cut2;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (b_go && g_start) begin
-      cur_age_reg <= g_age;
-      cur_tag_reg <= g_tag;
-      cur_eew_reg <= g_eew;
-      cur_flat_end_reg <= g_flat_end;
-    end
-    if (b_go && normal) begin
-      if (cut1_found) begin
-        run_elem_reg <= open_elem;
-        run_line_reg <= cut1_addr[63:6];
-        run_ofs_reg <= cut1_addr[5:0];
-        run_map_reg <= open_map;
-        run_top_reg <= open_top;
-        run_top_ofs_reg <= open_top_ofs;
-      end else if (!g_last) begin
-        run_elem_reg <= close_elem;
-        run_line_reg <= close_line;
-        run_ofs_reg <= close_ofs;
-        run_map_reg <= close_map;
-        run_top_reg <= close_top;
-        run_top_ofs_reg <= close_top_ofs;
-      end
-    end
-  end
-
-  // request register
-  reg c_valid_reg;
-  reg c_dead_reg;
-  reg [AGE_W-1:0] c_age_reg;
-  reg [TAG_W-1:0] c_tag_reg;
-  reg [`DVL_REQ_W-1:0] c_kind_reg;
-  reg c_last_reg;
-  reg [63:0] c_vaddr_reg;
-  reg [63:0] c_vend_reg;
-  reg [VL_W-1:0] c_elem_reg;
-  reg [5:0] c_ofs_reg;
-  reg [RMAP_W-1:0] c_map_reg;
-  reg [COUNT_W-1:0] c_count_reg;
-  reg [1:0] c_eew_reg;
-
-  wire c_flushed = flush_valid && age_younger(c_age_reg, flush_age);
-  wire c_leave = c_valid_reg && req_ready;
-  assign c_free = !c_valid_reg || c_leave;
-  wire emit_go = emit && c_free;
-  wire emit_live = !(STORE != 0 && b_squash);
-  wire [2:0] eew_bytes_less = (3'b001 << op_eew_now) - 3'b001;
-
-  always @(posedge clk) begin
-    if (rst) c_valid_reg <= 1'b0;
-    else if (emit_go) c_valid_reg <= emit_live;
-    else if (c_leave || (STORE != 0 && c_flushed)) c_valid_reg <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (emit_go) begin
-      c_dead_reg <= b_squash;
-      c_age_reg  <= op_age_now;
-      c_tag_reg  <= g_start ? g_tag : cur_tag_reg;
-      c_eew_reg  <= op_eew_now;
-      if (emit_stop || (emit_final && !close_any)) begin
-        c_kind_reg  <= `DVL_REQ_END;
-        c_last_reg  <= 1'b1;
-        c_vaddr_reg <= 64'd0;
-        c_vend_reg  <= 64'd0;
-        c_elem_reg  <= g_start ? g_flat_end : cur_flat_end_reg;
-        c_ofs_reg   <= 6'd0;
-        c_map_reg   <= {RMAP_W{1'b0}};
-        c_count_reg <= {COUNT_W{1'b0}};
-      end else if (emit_misalign) begin
-        c_kind_reg  <= `DVL_REQ_MISALIGN;
-        c_last_reg  <= 1'b1;
-        c_vaddr_reg <= run_misalign_reg ? {run_line_reg, run_ofs_reg} : {close_line, close_ofs};
-        c_vend_reg  <= run_misalign_reg ? {run_line_reg, run_ofs_reg} : {close_line, close_ofs};
-        c_elem_reg  <= run_misalign_reg ? run_elem_reg : close_elem;
-        c_ofs_reg   <= run_misalign_reg ? run_ofs_reg : close_ofs;
-        c_map_reg   <= {RMAP_W{1'b0}};
-        c_count_reg <= {{COUNT_W - 1{1'b0}}, 1'b1};
-      end else begin
-        c_kind_reg  <= `DVL_REQ_LINE;
-        c_last_reg  <= emit_final;
-        c_vaddr_reg <= {close_line, close_ofs};
-        c_vend_reg  <= {close_line, close_top_ofs | {3'b000, eew_bytes_less}};
-        c_elem_reg  <= close_elem;
-        c_ofs_reg   <= close_ofs;
-        c_map_reg   <= close_map;
-        c_count_reg <= {{COUNT_W - RIDX_W - 1{1'b0}}, {1'b0, close_top} + 1'b1};
-      end
-    end else if (c_flushed) begin
-      c_dead_reg <= 1'b1;
-    end
-  end
-
-  assign req_valid = c_valid_reg;
-  assign req_age = c_age_reg;
-  assign req_tag = c_tag_reg;
-  assign req_kind = c_kind_reg;
-  assign req_last = c_last_reg;
-  assign req_dead = c_dead_reg || c_flushed;
-  assign req_vaddr = c_vaddr_reg;
-  assign req_vend = c_vend_reg;
-  assign req_elem = c_elem_reg;
-  assign req_ofs = c_ofs_reg;
-  assign req_map = {{MAP_W - RMAP_W{1'b0}}, c_map_reg};
-  assign req_count = c_count_reg;
-  assign req_eew = c_eew_reg;
-
-  assign busy = s0_valid_reg || seq_valid_reg || a1_valid_reg || a2_valid_reg || g_valid || run_valid_reg
-      || run_misalign_reg || c_valid_reg || rdq_valid_reg || rows_held != {HELD_W{1'b0}};
+  assign busy = s0_valid_reg || seq_valid_reg || a1_valid_reg || a2_valid_reg || runs_busy || rdq_valid_reg
+      || rows_held != {HELD_W{1'b0}};
 
   wire unused_bits = &{1'b0, in_row_log, in_flat_end[FLAT_W-1:VL_W], in_mask_first[FLAT_W-1:GROW_W], in_mask_last[FLAT_W-1:GROW_W],
-                       in_index_first[FLAT_W-1:GROW_W], in_index_last[FLAT_W-1:GROW_W], s0_flat_first[FLAT_W-1:VL_W], seq_index_bytes, index_bytes, mask_window, seq_mask_next, base_elem[VL_W]};
+                       in_index_first[FLAT_W-1:GROW_W], in_index_last[FLAT_W-1:GROW_W], s0_flat_first[FLAT_W-1:VL_W], seq_index_bytes, index_bytes, mask_window, seq_mask_next};
 
 endmodule

@@ -3,6 +3,7 @@ dvl_ram_1r1w.v
 dvl_opq.v
 dvl_agen_gen.v
 dvl_agen_rows.v
+dvl_agen_runs.v
 dvl_agen_elem.v
 dvl_agen.v
 dvl_tlb_st.v
