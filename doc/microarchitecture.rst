@@ -142,7 +142,10 @@ Channels
      - agen to tlb
      - valid/ready store-port requests, in element order, with the same
        payload fields as a replay slot. ``streq_vend`` is the address of the
-       last active byte. The last request of a pass has ``streq_last``
+       last active byte. The last request of a pass has ``streq_last``.
+       ``streq_eew`` is the element width in memory and ``streq_emap`` is
+       set when the map holds ``RUN_MAX`` entries of valid bit and 6-bit
+       offset instead of a byte mask
    * - ``p1_*``
      - tlb to opq
      - one result per pass-1 request, in order: fault and cause, first
@@ -155,7 +158,9 @@ Channels
    * - ``sp_*``
      - tlb to stb
      - valid/ready pass-2 lines in order: LIVE with the physical line,
-       FAULT with its cause, END for no access, and ``sp_last``
+       FAULT with its cause, END for no access, and ``sp_last``. The
+       request payload passes through unchanged, ``sp_eew`` and ``sp_emap``
+       included
    * - ``sth_*``
      - opq to stb
      - the oldest store and whether it is committed
@@ -549,11 +554,13 @@ a window of register-group bytes starting at ``src_base``.
 
 Every active element is aligned, so a line byte belongs to at most one entry
 and the element map needs only a compare of the slot bits of each offset.
-Until the payload carries its own format bit, the format is taken from the
-mode of the oldest store (``sth_mode``). Segment stores are not built in stb.
-A live line of a store with more than one field stops simulation on the
-``sp_live_built`` assertion of the stb checker instead of being written from
-the wrong registers.
+The format and the element width are taken from the line (``sp_emap``,
+``sp_eew``) and never from the mode of the oldest store, because a masked
+unit-stride segment store is generated as a strided op with an element map.
+
+Segment stores are not built in stb. A live line of a store with more than
+one field stops simulation on the ``sp_live_built`` assertion of the stb
+checker instead of being written from the wrong registers.
 
 A line buffer of a live, idempotent line holds its AW until the next line of
 the op is known. When the next line is live and on the same physical line,

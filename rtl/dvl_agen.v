@@ -102,6 +102,8 @@ module dvl_agen #(
     streq_ofs,
     streq_map,
     streq_count,
+    streq_eew,
+    streq_emap,
 
     m_lrda_valid,
     m_lrda_ready,
@@ -202,6 +204,8 @@ module dvl_agen #(
   output [5:0] streq_ofs;
   output [MAP_W-1:0] streq_map;
   output [COUNT_W-1:0] streq_count;
+  output [1:0] streq_eew;
+  output streq_emap;
 
   // lane port a
   output m_lrda_valid;
@@ -728,6 +732,8 @@ module dvl_agen #(
   assign streq_ofs = st_elem_valid ? st_elem_ofs : st_line_ofs;
   assign streq_map = st_elem_valid ? st_elem_map : st_line_map;
   assign streq_count = st_elem_valid ? st_elem_count : st_line_count;
+  assign streq_eew = st_elem_valid ? st_elem_eew : st_line_eew;
+  assign streq_emap = st_elem_valid;
 
   assign streq_sq = st_req_tag[SQ_W-1:0];
   assign streq_pass2 = st_req_tag[SQ_W];
@@ -800,7 +806,7 @@ module dvl_agen #(
   assign idle = !ld_busy && !st_busy && !ld_elem_busy && !st_elem_busy && order_count_reg == {ORDER_W + 1{1'b0}};
 
   wire unused_inputs = &{1'b0, ld_op_emul, ld_op_iemul, ld_req_tag, ld_req_vend, ld_elem_tag, ld_elem_vend,
-                         st_op_emul, st_op_iemul, st_req_page_enter, st_line_eew, st_elem_eew, st_elem_dead,
+                         st_op_emul, st_op_iemul, st_req_page_enter, st_elem_dead,
                          ld_mask_held, st_mask_held, st_req_dead, ld_elem_held, st_elem_held, entry_beat};
 
 endmodule

@@ -48,6 +48,8 @@ module dvl_stb #(
     sp_ofs,
     sp_map,
     sp_count,
+    sp_eew,
+    sp_emap,
     sp_vaddr,
 
     m_lrdd_valid,
@@ -119,6 +121,8 @@ module dvl_stb #(
   input [5:0] sp_ofs;
   input [MAP_W-1:0] sp_map;
   input [COUNT_W-1:0] sp_count;
+  input [1:0] sp_eew;
+  input sp_emap;
   input [63:0] sp_vaddr;
 
   // lane port d
@@ -194,9 +198,6 @@ module dvl_stb #(
   assign sp_ready = drop_in || gat_free;
 
   // line strobes, byte sources and the register window behind them
-  wire in_emap = sth_mode == `DVL_MODE_STRIDE || sth_mode ==
-  `DVL_MODE_IDXU
-  || sth_mode == `DVL_MODE_IDXO;
   wire [63:0] in_strb;
   wire [64*6-1:0] in_src;
   wire [GB_W-1:0] win_base;
@@ -227,8 +228,8 @@ module dvl_stb #(
       .PREG_W(PREG_W),
       .SIG_W(SIG_W)
   ) u_map (
-      .emap(in_emap),
-      .eew(sth_eew),
+      .emap(sp_emap),
+      .eew(sp_eew),
       .elem(sp_elem),
       .ofs(sp_ofs),
       .map(sp_map),
@@ -284,7 +285,7 @@ module dvl_stb #(
 
   // a fault reports its first element, and the line offset of a run in element form
   wire in_fault = sp_fill == `DVL_FILL_FAULT;
-  wire in_bare = in_emap && !(|in_ent_valid);
+  wire in_bare = sp_emap && !(|in_ent_valid);
   wire [VL_W-1:0] in_elem = (in_fault && in_bare) ? sp_elem : in_first_elem;
   wire [63:0] in_vaddr = (in_fault && in_bare) ? {sp_vaddr[63:6], sp_ofs} : in_first_vaddr;
 
@@ -645,7 +646,7 @@ module dvl_stb #(
       gat_line_reg <= sp_line;
       gat_ni_reg <= sp_ni;
       gat_last_reg <= sp_last;
-      gat_emap_reg <= in_emap;
+      gat_emap_reg <= sp_emap;
       gat_base_reg <= sp_elem;
       gat_elem_reg <= in_elem;
       gat_vaddr_reg <= in_vaddr;
@@ -654,7 +655,7 @@ module dvl_stb #(
       gat_src_reg <= in_src;
       gat_ent_valid_reg <= in_ent_valid;
       gat_ent_ofs_reg <= in_ent_ofs;
-      gat_eew_reg <= sth_eew;
+      gat_eew_reg <= sp_eew;
       gat_vs3_reg <= sth_vs3;
       gat_row_reg <= win_row;
       gat_shift_reg <= win_shift;
@@ -742,7 +743,7 @@ module dvl_stb #(
 
   // mode and segment fields serve the segment payloads
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, sth_sq, sth_nf, sth_emul};
+  wire unused_inputs = &{1'b0, sth_sq, sth_mode, sth_eew, sth_nf, sth_emul};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

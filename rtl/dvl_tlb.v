@@ -62,6 +62,8 @@ module dvl_tlb #(
     streq_ofs,
     streq_map,
     streq_count,
+    streq_eew,
+    streq_emap,
     p1_valid,
     p1_sq,
     p1_last,
@@ -84,6 +86,8 @@ module dvl_tlb #(
     sp_ofs,
     sp_map,
     sp_count,
+    sp_eew,
+    sp_emap,
     sp_vaddr,
     s_sfence_valid,
     s_sfence_ready,
@@ -169,6 +173,8 @@ module dvl_tlb #(
   input [5:0] streq_ofs;
   input [MAP_W-1:0] streq_map;
   input [COUNT_W-1:0] streq_count;
+  input [1:0] streq_eew;
+  input streq_emap;
   output p1_valid;
   output [SQ_W-1:0] p1_sq;
   output p1_last;
@@ -191,6 +197,8 @@ module dvl_tlb #(
   output [5:0] sp_ofs;
   output [MAP_W-1:0] sp_map;
   output [COUNT_W-1:0] sp_count;
+  output [1:0] sp_eew;
+  output sp_emap;
   output [63:0] sp_vaddr;
 
   // sfence.vma
@@ -971,6 +979,8 @@ module dvl_tlb #(
       .streq_ofs(streq_ofs),
       .streq_map(streq_map),
       .streq_count(streq_count),
+      .streq_eew(streq_eew),
+      .streq_emap(streq_emap),
       .p1_valid(p1_valid),
       .p1_sq(p1_sq),
       .p1_last(p1_last),
@@ -993,6 +1003,8 @@ module dvl_tlb #(
       .sp_ofs(sp_ofs),
       .sp_map(sp_map),
       .sp_count(sp_count),
+      .sp_eew(sp_eew),
+      .sp_emap(sp_emap),
       .sp_vaddr(sp_vaddr),
       .csr_satp_mode(csr_satp_mode),
       .csr_priv(csr_priv),

@@ -37,6 +37,8 @@ module dvl_tlb_st #(
     streq_ofs,
     streq_map,
     streq_count,
+    streq_eew,
+    streq_emap,
     p1_valid,
     p1_sq,
     p1_last,
@@ -59,6 +61,8 @@ module dvl_tlb_st #(
     sp_ofs,
     sp_map,
     sp_count,
+    sp_eew,
+    sp_emap,
     sp_vaddr,
     csr_satp_mode,
     csr_priv,
@@ -119,6 +123,8 @@ module dvl_tlb_st #(
   input [5:0] streq_ofs;
   input [MAP_W-1:0] streq_map;
   input [COUNT_W-1:0] streq_count;
+  input [1:0] streq_eew;
+  input streq_emap;
 
   // pass-1 results
   output p1_valid;
@@ -145,6 +151,8 @@ module dvl_tlb_st #(
   output [5:0] sp_ofs;
   output [MAP_W-1:0] sp_map;
   output [COUNT_W-1:0] sp_count;
+  output [1:0] sp_eew;
+  output sp_emap;
   output [63:0] sp_vaddr;
 
   // translation control
@@ -219,6 +227,8 @@ module dvl_tlb_st #(
   reg [5:0] s1_ofs_reg;
   reg [MAP_W-1:0] s1_map_reg;
   reg [COUNT_W-1:0] s1_count_reg;
+  reg [1:0] s1_eew_reg;
+  reg s1_emap_reg;
 
   reg s2_valid_reg;
   reg [AGE_W-1:0] s2_age_reg;
@@ -232,6 +242,8 @@ module dvl_tlb_st #(
   reg [5:0] s2_ofs_reg;
   reg [MAP_W-1:0] s2_map_reg;
   reg [COUNT_W-1:0] s2_count_reg;
+  reg [1:0] s2_eew_reg;
+  reg s2_emap_reg;
   reg s2_wait_walk_reg;
   reg [WALK_W-1:0] s2_walk_id_reg;
   reg s2_wait_slot_reg;
@@ -384,6 +396,8 @@ module dvl_tlb_st #(
       s1_ofs_reg <= streq_ofs;
       s1_map_reg <= streq_map;
       s1_count_reg <= streq_count;
+      s1_eew_reg <= streq_eew;
+      s1_emap_reg <= streq_emap;
     end else if (s1_advance || killed_by_flush(s1_age_reg, s_flush_valid, s_flush_age)) begin
       s1_valid_reg <= 1'b0;
     end
@@ -408,6 +422,8 @@ module dvl_tlb_st #(
       s2_ofs_reg <= s1_ofs_reg;
       s2_map_reg <= s1_map_reg;
       s2_count_reg <= s1_count_reg;
+      s2_eew_reg <= s1_eew_reg;
+      s2_emap_reg <= s1_emap_reg;
       s2_wait_walk_reg <= 1'b0;
       s2_wait_slot_reg <= 1'b0;
       s2_retry_reg <= 1'b0;
@@ -493,6 +509,8 @@ module dvl_tlb_st #(
   reg [5:0] sp_ofs_reg;
   reg [MAP_W-1:0] sp_map_reg;
   reg [COUNT_W-1:0] sp_count_reg;
+  reg [1:0] sp_eew_reg;
+  reg sp_emap_reg;
   reg [63:0] sp_vaddr_reg;
   wire sp_kill = killed_by_flush(sp_age_reg, s_flush_valid, s_flush_age);
 
@@ -524,6 +542,8 @@ module dvl_tlb_st #(
         sp_ofs_reg <= s2_ofs_reg;
         sp_map_reg <= s2_map_reg;
         sp_count_reg <= s2_count_reg;
+        sp_eew_reg <= s2_eew_reg;
+        sp_emap_reg <= s2_emap_reg;
         sp_vaddr_reg <= s2_vaddr_reg;
       end else if (sp_valid_reg && (sp_ready || sp_kill)) begin
         sp_valid_reg <= 1'b0;
@@ -552,6 +572,8 @@ module dvl_tlb_st #(
   assign sp_ofs = sp_ofs_reg;
   assign sp_map = sp_map_reg;
   assign sp_count = sp_count_reg;
+  assign sp_eew = sp_eew_reg;
+  assign sp_emap = sp_emap_reg;
   assign sp_vaddr = sp_vaddr_reg;
 
   assign s2_valid = s2_valid_reg;

@@ -263,6 +263,8 @@ module dvl_top #(
   wire [                 5:0] streq_ofs;
   wire [           MAP_W-1:0] streq_map;
   wire [         COUNT_W-1:0] streq_count;
+  wire [                 1:0] streq_eew;
+  wire                        streq_emap;
 
   // store pass 1 results
   wire                        p1_valid;
@@ -289,6 +291,8 @@ module dvl_top #(
   wire [                 5:0] sp_ofs;
   wire [           MAP_W-1:0] sp_map;
   wire [         COUNT_W-1:0] sp_count;
+  wire [                 1:0] sp_eew;
+  wire                        sp_emap;
   wire [                63:0] sp_vaddr;
 
   // store signatures
@@ -631,6 +635,8 @@ module dvl_top #(
       .streq_ofs(streq_ofs),
       .streq_map(streq_map),
       .streq_count(streq_count),
+      .streq_eew(streq_eew),
+      .streq_emap(streq_emap),
       .m_lrda_valid(m_lrda_valid),
       .m_lrda_ready(m_lrda_ready),
       .m_lrda_preg(m_lrda_preg),
@@ -702,6 +708,8 @@ module dvl_top #(
       .streq_ofs(streq_ofs),
       .streq_map(streq_map),
       .streq_count(streq_count),
+      .streq_eew(streq_eew),
+      .streq_emap(streq_emap),
       .p1_valid(p1_valid),
       .p1_sq(p1_sq),
       .p1_last(p1_last),
@@ -724,6 +732,8 @@ module dvl_top #(
       .sp_ofs(sp_ofs),
       .sp_map(sp_map),
       .sp_count(sp_count),
+      .sp_eew(sp_eew),
+      .sp_emap(sp_emap),
       .sp_vaddr(sp_vaddr),
       .s_sfence_valid(s_sfence_valid),
       .s_sfence_ready(s_sfence_ready),
@@ -957,6 +967,8 @@ module dvl_top #(
       .sp_ofs(sp_ofs),
       .sp_map(sp_map),
       .sp_count(sp_count),
+      .sp_eew(sp_eew),
+      .sp_emap(sp_emap),
       .sp_vaddr(sp_vaddr),
       .m_lrdd_valid(m_lrdd_valid),
       .m_lrdd_ready(m_lrdd_ready),

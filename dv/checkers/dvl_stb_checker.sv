@@ -70,7 +70,8 @@ module dvl_stb_checker #(
     lb_ni_reg,
     lb_elem_reg,
     lb_cur_elem_reg,
-    in_emap,
+    sp_emap,
+    sp_eew,
     in_strb,
     in_ent_valid,
     sth_eew,
@@ -136,7 +137,8 @@ module dvl_stb_checker #(
   input lb_ni_reg;
   input [VL_W-1:0] lb_elem_reg;
   input [VL_W-1:0] lb_cur_elem_reg;
-  input in_emap;
+  input sp_emap;
+  input [1:0] sp_eew;
   input [63:0] in_strb;
   input [RUN_MAX-1:0] in_ent_valid;
   input [1:0] sth_eew;
@@ -217,8 +219,15 @@ module dvl_stb_checker #(
 
   run_disjoint :
   assert property (@(posedge clk) disable iff (rst)
-      sp_take && in_emap && sp_fill == `DVL_FILL_LIVE
-      |-> count_ones(in_strb) == (count_ones({56'd0, in_ent_valid}) << sth_eew));
+      sp_take && sp_emap && sp_fill == `DVL_FILL_LIVE
+      |-> count_ones(in_strb) == (count_ones({56'd0, in_ent_valid}) << sp_eew));
+
+  // outside segment ops the line format follows the mode, and the element width is the op's
+  sp_format :
+  assert property (@(posedge clk) disable iff (rst)
+      sp_valid && sp_fill == `DVL_FILL_LIVE && sth_valid && sp_age == sth_age && sth_nf == 3'd0
+      |-> sp_eew == sth_eew && sp_emap == (sth_mode == `DVL_MODE_STRIDE
+      || sth_mode == `DVL_MODE_IDXU || sth_mode == `DVL_MODE_IDXO));
 
   // elements join a transaction only where they write none of its bytes
   merge_disjoint :

@@ -70,6 +70,8 @@ module tb_tlb #(
   logic [5:0] streq_ofs = 0;
   logic [MAP_W-1:0] streq_map = 0;
   logic [COUNT_W-1:0] streq_count = 0;
+  logic [1:0] streq_eew = 0;
+  logic streq_emap = 0;
   logic p1_valid;
   logic [SQ_W-1:0] p1_sq;
   logic p1_last;
@@ -92,6 +94,8 @@ module tb_tlb #(
   logic [5:0] sp_ofs;
   logic [MAP_W-1:0] sp_map;
   logic [COUNT_W-1:0] sp_count;
+  logic [1:0] sp_eew;
+  logic sp_emap;
   logic [63:0] sp_vaddr;
   logic s_sfence_valid = 0;
   logic s_sfence_ready;
