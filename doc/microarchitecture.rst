@@ -558,9 +558,34 @@ The format and the element width are taken from the line (``sp_emap``,
 ``sp_eew``) and never from the mode of the oldest store, because a masked
 unit-stride segment store is generated as a strided op with an element map.
 
-Segment stores are not built in stb. A live line of a store with more than
-one field stops simulation on the ``sp_live_built`` assertion of the stb
-checker instead of being written from the wrong registers.
+Segment stores
+~~~~~~~~~~~~~~
+
+A line of a segment store holds elements in flat order s x NF + f, and
+field f of segment s is element s of the register group at ``vs3`` + f x
+max(1, EMUL). ``dvl_stb_seg`` gathers such a line one field at a time. In
+the cycle after the line enters the gather slot, the first active flat
+element is divided by NF as a product with the reciprocal of NF, which is
+exact for every index below 2^VL_W, giving its segment s0 and field f0. In
+the next cycle every line byte is given its field and its byte in a field
+window that starts at segment s0. The element step k of a byte from the
+first active element is below 64, so (f0 + k) div NF needs only a 7-bit
+product. Each field then takes one pass: the rows behind its bytes in the
+window at group byte f x max(1, EMUL) x VLENB + s0 x EEW are read over port
+D, and its bytes are copied into the line. A pass with no bytes ends in the
+cycle after it starts. A line of NF fields therefore takes 2 cycles plus NF
+passes of at least 2 cycles each before it reaches the line buffer.
+
+The segment and field of the first active element travel with the line, the
+transaction and the non-idempotent cursor, so an AXI error or a pass-2 fault
+reports the segment as vstart and the address of the first byte that field
+has in the failing transaction as tval. A run that is split at a repeated
+byte moves the segment and field on by the entries left behind.
+
+A segment that straddles a line boundary is written as two transactions,
+one per line, and ``st_aw_two`` is never set. An AXI error on the second
+part is reported with vstart at that segment after its first part has been
+written, which the specification allows only at a page boundary.
 
 A line buffer of a live, idempotent line holds its AW until the next line of
 the op is known. When the next line is live and on the same physical line,
@@ -588,6 +613,9 @@ by entry for an element map.
    * - ``gat_*``
      - gather slot: payload, strobes, byte sources, rows requested and
        received, row data
+   * - ``u_seg``
+     - segment gather: state, field pass, first segment and field, byte
+       fields and window sources, assembled line
    * - ``lb_*``
      - line buffer: strobes, data, first element and address, entries and
        cursor for non-idempotent lines

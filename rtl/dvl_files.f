@@ -14,6 +14,7 @@ dvl_ldal_gather.v
 dvl_ldal_seg.v
 dvl_skid.v
 dvl_stb_map.v
+dvl_stb_seg.v
 dvl_stb.v
 dvl_axi.v
 dvl_tlb_array.v

@@ -266,6 +266,8 @@ module dvl_stb #(
   reg gat_ni_reg;
   reg gat_last_reg;
   reg gat_emap_reg;
+  reg gat_seg_reg;
+  reg [5:0] gat_ofs_reg;
   reg [VL_W-1:0] gat_base_reg;
   reg [VL_W-1:0] gat_elem_reg;
   reg [63:0] gat_vaddr_reg;
@@ -330,15 +332,19 @@ module dvl_stb #(
   wire [NWIN-1:0] waiting_first = waiting & (~waiting + {{NWIN - 1{1'b0}}, 1'b1});
   wire rsp_keep = m_lrdd_rvalid && gat_valid_reg;
 
-  wire gat_done = gat_valid_reg && gat_got_reg == gat_need_reg;
+  wire rows_done = gat_got_reg == gat_need_reg;
+  wire seg_done;
+  wire gat_done = gat_valid_reg && rows_done && (!gat_seg_reg || seg_done);
 
   // line assembly, each line byte taken from its source byte in the window
+  wire [64*6-1:0] seg_src;
+  wire [64*6-1:0] data_src = gat_seg_reg ? seg_src : gat_src_reg;
   reg [511:0] line_data;
   reg [IDX_W-1:0] line_index;
 
   always @* begin
     for (i = 0; i < 64; i = i + 1) begin
-      line_index = {{IDX_W - RB_LOG{1'b0}}, gat_shift_reg} + {{IDX_W - 6{1'b0}}, gat_src_reg[i*6+:6]};
+      line_index = {{IDX_W - RB_LOG{1'b0}}, gat_shift_reg} + {{IDX_W - 6{1'b0}}, data_src[i*6+:6]};
       line_data[i*8+:8] = gat_rows_reg[line_index*8+:8];
     end
   end
@@ -352,6 +358,8 @@ module dvl_stb #(
   reg lb_ni_reg;
   reg lb_last_reg;
   reg lb_emap_reg;
+  reg lb_seg_reg;
+  reg [VL_W-1:0] lb_segment_reg;
   reg [VL_W-1:0] lb_elem_reg;
   reg [MAP_W-1:0] lb_map_reg;
   reg [63:0] lb_vaddr_reg;
@@ -366,6 +374,8 @@ module dvl_stb #(
   reg [5:0] lb_cur_reg;
   reg [2:0] lb_ent_reg;
   reg [VL_W-1:0] lb_cur_elem_reg;
+  reg [VL_W-1:0] lb_cur_segment_reg;
+  reg [2:0] lb_cur_field_reg;
 
   wire lb_live = lb_valid_reg && lb_fill_reg == `DVL_FILL_LIVE;
 
@@ -450,6 +460,7 @@ module dvl_stb #(
   wire cur_final = lb_emap_reg ? (lb_ent_valid_reg & ent_after) == {RUN_MAX{1'b0}}
       : (lb_map_reg & after_mask) == 64'd0;
   wire [63:0] cur_vaddr = {lb_vaddr_reg[63:6], lb_cur_reg};
+  wire cur_field_wrap = lb_cur_field_reg == sth_nf;
   wire [BEAT_W-1:0] cur_beat;
 
   generate
@@ -463,7 +474,7 @@ module dvl_stb #(
   // transaction awaiting its response
   reg txn_valid_reg;
   reg [AGE_W-1:0] txn_age_reg;
-  reg [VL_W-1:0] txn_elem_reg;
+  reg [VL_W-1:0] txn_vstart_reg;
   reg [63:0] txn_vaddr_reg;
   reg txn_last_reg;
   reg [LINE_W-1:0] txn_line_reg;
@@ -531,7 +542,7 @@ module dvl_stb #(
         cpl_set = 1'b1;
         cpl_status_next = `DVL_CPL_TRAP;
         cpl_cause_next = `DVL_CAUSE_ST_ACCESS;
-        cpl_vstart_next = txn_elem_reg;
+        cpl_vstart_next = txn_vstart_reg;
         cpl_tval_next = txn_vaddr_reg;
       end else begin
         cpl_set = txn_last_reg;
@@ -542,7 +553,7 @@ module dvl_stb #(
         cpl_set = 1'b1;
         cpl_status_next = `DVL_CPL_TRAP;
         cpl_cause_next = lb_cause_reg;
-        cpl_vstart_next = lb_elem_reg;
+        cpl_vstart_next = lb_seg_reg ? lb_segment_reg : lb_elem_reg;
         cpl_tval_next = lb_vaddr_reg;
       end else begin
         cpl_set = lb_last_reg;
@@ -561,6 +572,68 @@ module dvl_stb #(
 
   // squash by flush, an uncommitted op never has a transaction
   wire gat_squash = s_flush_valid && gat_valid_reg && age_younger(gat_age_reg, s_flush_age);
+
+  // segment lines, gathered one field at a time
+  wire in_seg = sth_nf != 3'd0;
+  wire seg_start = sp_take && !cpl_set && in_seg;
+  wire seg_pass_load;
+  wire [GROW_W-1:0] seg_pass_row;
+  wire [RB_LOG-1:0] seg_pass_shift;
+  wire [NWIN-1:0] seg_pass_need;
+  wire [511:0] seg_data;
+  wire [VL_W-1:0] seg_segment;
+  wire [2:0] seg_field;
+
+  dvl_stb_seg #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_seg (
+      .clk(clk),
+      .rst(rst),
+      .start(seg_start),
+      .stop(gat_leave || gat_squash || cpl_set),
+      .live(gat_fill_reg == `DVL_FILL_LIVE),
+      .nf(sth_nf),
+      .emul(sth_emul),
+      .eew(gat_eew_reg),
+      .emap(gat_emap_reg),
+      .elem(gat_elem_reg),
+      .first_index(gat_ent_reg),
+      .ofs(gat_ofs_reg),
+      .strb(gat_strb_reg),
+      .src(gat_src_reg),
+      .split(gat_split),
+      .split_index(rest_index_reg),
+      .rows_done(rows_done),
+      .line_data(line_data),
+      .pass_load(seg_pass_load),
+      .pass_row(seg_pass_row),
+      .pass_shift(seg_pass_shift),
+      .pass_need(seg_pass_need),
+      .seg_src(seg_src),
+      .seg_data(seg_data),
+      .done(seg_done),
+      .segment(seg_segment),
+      .field(seg_field)
+  );
+
+  wire [511:0] gat_data = gat_seg_reg ? seg_data : line_data;
   wire lb_squash = s_flush_valid && lb_valid_reg && age_younger(lb_age_reg, s_flush_age);
 
   // control state
@@ -600,8 +673,13 @@ module dvl_stb #(
         gat_got_reg   <= {NWIN{1'b0}};
       end else begin
         if (gat_leave || gat_squash || cpl_set) gat_valid_reg <= 1'b0;
-        if (rq_load) gat_sent_reg <= gat_sent_reg | unsent_first;
-        if (rsp_keep) gat_got_reg <= gat_got_reg | waiting_first;
+        if (seg_pass_load) begin
+          gat_sent_reg <= {NWIN{1'b0}};
+          gat_got_reg  <= {NWIN{1'b0}};
+        end else begin
+          if (rq_load) gat_sent_reg <= gat_sent_reg | unsent_first;
+          if (rsp_keep) gat_got_reg <= gat_got_reg | waiting_first;
+        end
       end
 
       // line buffer
@@ -647,6 +725,8 @@ module dvl_stb #(
       gat_ni_reg <= sp_ni;
       gat_last_reg <= sp_last;
       gat_emap_reg <= sp_emap;
+      gat_seg_reg <= in_seg;
+      gat_ofs_reg <= sp_ofs;
       gat_base_reg <= sp_elem;
       gat_elem_reg <= in_elem;
       gat_vaddr_reg <= in_vaddr;
@@ -659,7 +739,13 @@ module dvl_stb #(
       gat_vs3_reg <= sth_vs3;
       gat_row_reg <= win_row;
       gat_shift_reg <= win_shift;
-      gat_need_reg <= win_need;
+      gat_need_reg <= in_seg ? {NWIN{1'b0}} : win_need;
+    end
+
+    if (seg_pass_load) begin
+      gat_row_reg   <= seg_pass_row;
+      gat_shift_reg <= seg_pass_shift;
+      gat_need_reg  <= seg_pass_need;
     end
 
     // the rest of a split run starts at its first repeating element
@@ -694,13 +780,17 @@ module dvl_stb #(
       lb_ni_reg <= gat_ni_reg;
       lb_last_reg <= gat_last_reg;
       lb_emap_reg <= gat_emap_reg;
+      lb_seg_reg <= gat_seg_reg;
+      lb_segment_reg <= seg_segment;
+      lb_cur_segment_reg <= seg_segment;
+      lb_cur_field_reg <= seg_field;
       lb_elem_reg <= gat_elem_reg;
       lb_map_reg <= gat_strb_reg;
       lb_vaddr_reg <= gat_vaddr_reg;
       lb_ent_valid_reg <= gat_ent_valid_reg;
       lb_ent_ofs_reg <= gat_ent_ofs_reg;
       lb_eew_reg <= gat_eew_reg;
-      lb_data_reg <= line_data;
+      lb_data_reg <= gat_data;
       lb_cur_reg <= gat_vaddr_reg[5:0];
       lb_ent_reg <= gat_ent_reg;
       lb_cur_elem_reg <= gat_elem_reg;
@@ -709,23 +799,26 @@ module dvl_stb #(
         if (join_all_reg) lb_last_reg <= gat_last_reg;
         lb_map_reg <= lb_map_reg | merge_strb;
         for (i = 0; i < 64; i = i + 1) begin
-          if (merge_strb[i]) lb_data_reg[i*8+:8] <= line_data[i*8+:8];
+          if (merge_strb[i]) lb_data_reg[i*8+:8] <= gat_data[i*8+:8];
         end
       end
       if (lb_step) begin
         lb_cur_reg <= lb_emap_reg ? ent_next_ofs : cur_end[5:0];
         lb_ent_reg <= ent_next[2:0];
         lb_cur_elem_reg <= lb_cur_elem_reg + {{VL_W - 1{1'b0}}, 1'b1};
+        lb_cur_field_reg <= cur_field_wrap ? 3'd0 : lb_cur_field_reg + 3'd1;
+        if (cur_field_wrap) lb_cur_segment_reg <= lb_cur_segment_reg + {{VL_W - 1{1'b0}}, 1'b1};
       end
     end
 
     if (aw_take) begin
-      txn_age_reg   <= lb_age_reg;
-      txn_elem_reg  <= lb_ni_reg ? lb_cur_elem_reg : lb_elem_reg;
+      txn_age_reg <= lb_age_reg;
+      txn_vstart_reg <= lb_seg_reg ? (lb_ni_reg ? lb_cur_segment_reg : lb_segment_reg)
+          : (lb_ni_reg ? lb_cur_elem_reg : lb_elem_reg);
       txn_vaddr_reg <= lb_ni_reg ? cur_vaddr : lb_vaddr_reg;
-      txn_last_reg  <= lb_last_reg && (!lb_ni_reg || cur_final);
-      txn_line_reg  <= lb_line_reg;
-      txn_two_reg   <= st_aw_two;
+      txn_last_reg <= lb_last_reg && (!lb_ni_reg || cur_final);
+      txn_line_reg <= lb_line_reg;
+      txn_two_reg <= st_aw_two;
     end
 
     if (cpl_set) begin
@@ -743,7 +836,7 @@ module dvl_stb #(
 
   // mode and segment fields serve the segment payloads
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, sth_sq, sth_mode, sth_eew, sth_nf, sth_emul};
+  wire unused_inputs = &{1'b0, sth_sq, sth_mode, sth_eew};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -209,7 +209,7 @@ module dvl_stb_checker #(
   sp_live_built :
   assert property (@(posedge clk) disable iff (rst)
       sp_valid && sp_fill == `DVL_FILL_LIVE && sth_valid && sp_age == sth_age
-      |-> sp_map != {MAP_W{1'b0}} && sth_nf == 3'd0 && sth_mode != `DVL_MODE_FF);
+      |-> sp_map != {MAP_W{1'b0}} && sth_mode != `DVL_MODE_FF);
 
   // a run never writes a byte twice, so every valid entry owns its own element slot
   function automatic int count_ones(input logic [63:0] bits);
