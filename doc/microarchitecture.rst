@@ -558,35 +558,6 @@ The format and the element width are taken from the line (``sp_emap``,
 ``sp_eew``) and never from the mode of the oldest store, because a masked
 unit-stride segment store is generated as a strided op with an element map.
 
-Segment stores
-~~~~~~~~~~~~~~
-
-A line of a segment store holds elements in flat order s x NF + f, and
-field f of segment s is element s of the register group at ``vs3`` + f x
-max(1, EMUL). ``dvl_stb_seg`` gathers such a line one field at a time. In
-the cycle after the line enters the gather slot, the first active flat
-element is divided by NF as a product with the reciprocal of NF, which is
-exact for every index below 2^VL_W, giving its segment s0 and field f0. In
-the next cycle every line byte is given its field and its byte in a field
-window that starts at segment s0. The element step k of a byte from the
-first active element is below 64, so (f0 + k) div NF needs only a 7-bit
-product. Each field then takes one pass: the rows behind its bytes in the
-window at group byte f x max(1, EMUL) x VLENB + s0 x EEW are read over port
-D, and its bytes are copied into the line. A pass with no bytes ends in the
-cycle after it starts. A line of NF fields therefore takes 2 cycles plus NF
-passes of at least 2 cycles each before it reaches the line buffer.
-
-The segment and field of the first active element travel with the line, the
-transaction and the non-idempotent cursor, so an AXI error or a pass-2 fault
-reports the segment as vstart and the address of the first byte that field
-has in the failing transaction as tval. A run that is split at a repeated
-byte moves the segment and field on by the entries left behind.
-
-A segment that straddles a line boundary is written as two transactions,
-one per line, and ``st_aw_two`` is never set. An AXI error on the second
-part is reported with vstart at that segment after its first part has been
-written, which the specification allows only at a page boundary.
-
 A line buffer of a live, idempotent line holds its AW until the next line of
 the op is known. When the next line is live and on the same physical line,
 its elements join the transaction in element order up to the first one that
@@ -624,6 +595,36 @@ by entry for an element map.
        and its lines (``st_wdone_*``)
    * - ``cpl_*``
      - the completion presented on ``st_cpl_*``
+
+Segment stores
+~~~~~~~~~~~~~~
+
+A line of a segment store holds elements in flat order s x NF + f, and
+field f of segment s is element s of the register group at ``vs3`` + f x
+max(1, EMUL). ``dvl_stb_seg`` gathers such a line one field at a time. In
+the cycle after the line enters the gather slot, the first active flat
+element is divided by NF as a product with the reciprocal of NF, which is
+exact for every index below 2^VL_W, giving its segment s0 and field f0. In
+the next cycle every line byte is given its field and its byte in a field
+window that starts at segment s0. The element step k of a byte from the
+first active element is below 64, so (f0 + k) div NF needs only the
+product of a 7-bit value and a 14-bit reciprocal. Each field then takes one
+pass: the rows behind its bytes in the window at group byte f x max(1, EMUL)
+x VLENB + s0 x EEW are read over port D, and its bytes are copied into the
+line. A pass with no bytes ends in the
+cycle after it starts. A line of NF fields therefore takes 2 cycles plus NF
+passes of at least 2 cycles each before it reaches the line buffer.
+
+The segment and field of the first active element travel with the line, the
+transaction and the non-idempotent cursor, so an AXI error or a pass-2 fault
+reports the segment as vstart and the address of the first byte that field
+has in the failing transaction as tval. A run that is split at a repeated
+byte moves the segment and field on by the entries left behind.
+
+A segment that straddles a line boundary is written as two transactions,
+one per line, and ``st_aw_two`` is never set. An AXI error on the second
+part is reported with vstart at that segment after its first part has been
+written, which the specification allows only at a page boundary.
 
 Non-idempotent requests
 -----------------------
