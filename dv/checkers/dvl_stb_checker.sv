@@ -71,6 +71,10 @@ module dvl_stb_checker #(
     lb_elem_reg,
     lb_cur_elem_reg,
     sp_emap,
+    sth_vs3,
+    sth_emul,
+    gat_valid_reg,
+    gat_seg_reg,
     sp_eew,
     in_strb,
     in_ent_valid,
@@ -138,6 +142,10 @@ module dvl_stb_checker #(
   input [VL_W-1:0] lb_elem_reg;
   input [VL_W-1:0] lb_cur_elem_reg;
   input sp_emap;
+  input [PREG_W-1:0] sth_vs3;
+  input [1:0] sth_emul;
+  input gat_valid_reg;
+  input gat_seg_reg;
   input [1:0] sp_eew;
   input [63:0] in_strb;
   input [RUN_MAX-1:0] in_ent_valid;
@@ -210,6 +218,12 @@ module dvl_stb_checker #(
   assert property (@(posedge clk) disable iff (rst)
       sp_valid && sp_fill == `DVL_FILL_LIVE && sth_valid && sp_age == sth_age
       |-> sp_map != {MAP_W{1'b0}} && sth_mode != `DVL_MODE_FF);
+
+  // a segment line reads rows only from the field groups of its op
+  seg_rows_in_group :
+  assert property (@(posedge clk) disable iff (rst)
+      m_lrdd_valid && gat_valid_reg && gat_seg_reg
+      |-> int'(PREG_W'(m_lrdd_preg - sth_vs3)) < ((int'(sth_nf) + 1) << sth_emul));
 
   // a run never writes a byte twice, so every valid entry owns its own element slot
   function automatic int count_ones(input logic [63:0] bits);
