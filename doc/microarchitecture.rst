@@ -142,7 +142,10 @@ Channels
      - agen to tlb
      - valid/ready store-port requests, in element order, with the same
        payload fields as a replay slot. ``streq_vend`` is the address of the
-       last active byte. The last request of a pass has ``streq_last``
+       last active byte. The last request of a pass has ``streq_last``.
+       ``streq_eew`` is the element width in memory and ``streq_emap`` is
+       set when the map holds ``RUN_MAX`` entries of valid bit and 6-bit
+       offset instead of a byte mask
    * - ``p1_*``
      - tlb to opq
      - one result per pass-1 request, in order: fault and cause, first
@@ -155,7 +158,9 @@ Channels
    * - ``sp_*``
      - tlb to stb
      - valid/ready pass-2 lines in order: LIVE with the physical line,
-       FAULT with its cause, END for no access, and ``sp_last``
+       FAULT with its cause, END for no access, and ``sp_last``. The
+       request payload passes through unchanged, ``sp_eew`` and ``sp_emap``
+       included
    * - ``sth_*``
      - opq to stb
      - the oldest store and whether it is committed
@@ -563,11 +568,9 @@ a window of register-group bytes starting at ``src_base``.
 
 Every active element is aligned, so a line byte belongs to at most one entry
 and the element map needs only a compare of the slot bits of each offset.
-Until the payload carries its own format bit, the format is taken from the
-mode of the oldest store (``sth_mode``). Segment stores are not built in stb.
-A live line of a store with more than one field stops simulation on the
-``sp_live_built`` assertion of the stb checker instead of being written from
-the wrong registers.
+The format and the element width are taken from the line (``sp_emap``,
+``sp_eew``) and never from the mode of the oldest store, because a masked
+unit-stride segment store is generated as a strided op with an element map.
 
 A line buffer of a live, idempotent line holds its AW until the next line of
 the op is known. When the next line is live and on the same physical line,
@@ -595,6 +598,9 @@ by entry for an element map.
    * - ``gat_*``
      - gather slot: payload, strobes, byte sources, rows requested and
        received, row data
+   * - ``u_seg``
+     - segment gather: state, field pass, first segment and field, byte
+       fields and window sources, assembled line
    * - ``lb_*``
      - line buffer: strobes, data, first element and address, entries and
        cursor for non-idempotent lines
@@ -603,6 +609,36 @@ by entry for an element map.
        and its lines (``st_wdone_*``)
    * - ``cpl_*``
      - the completion presented on ``st_cpl_*``
+
+Segment stores
+~~~~~~~~~~~~~~
+
+A line of a segment store holds elements in flat order s x NF + f, and
+field f of segment s is element s of the register group at ``vs3`` + f x
+max(1, EMUL). ``dvl_stb_seg`` gathers such a line one field at a time. In
+the cycle after the line enters the gather slot, the first active flat
+element is divided by NF as a product with the reciprocal of NF, which is
+exact for every index below 2^VL_W, giving its segment s0 and field f0. In
+the next cycle every line byte is given its field and its byte in a field
+window that starts at segment s0. The element step k of a byte from the
+first active element is below 64, so (f0 + k) div NF needs only the
+product of a 7-bit value and a 14-bit reciprocal. Each field then takes one
+pass: the rows behind its bytes in the window at group byte f x max(1, EMUL)
+x VLENB + s0 x EEW are read over port D, and its bytes are copied into the
+line. A pass with no bytes ends in the
+cycle after it starts. A line of NF fields therefore takes 2 cycles plus NF
+passes of at least 2 cycles each before it reaches the line buffer.
+
+The segment and field of the first active element travel with the line, the
+transaction and the non-idempotent cursor, so an AXI error or a pass-2 fault
+reports the segment as vstart and the address of the first byte that field
+has in the failing transaction as tval. A run that is split at a repeated
+byte moves the segment and field on by the entries left behind.
+
+A segment that straddles a line boundary is written as two transactions,
+one per line, and ``st_aw_two`` is never set. An AXI error on the second
+part is reported with vstart at that segment after its first part has been
+written, which the specification allows only at a page boundary.
 
 Non-idempotent requests
 -----------------------

@@ -70,7 +70,12 @@ module dvl_stb_checker #(
     lb_ni_reg,
     lb_elem_reg,
     lb_cur_elem_reg,
-    in_emap,
+    sp_emap,
+    sth_vs3,
+    sth_emul,
+    gat_valid_reg,
+    gat_seg_reg,
+    sp_eew,
     in_strb,
     in_ent_valid,
     sth_eew,
@@ -136,7 +141,12 @@ module dvl_stb_checker #(
   input lb_ni_reg;
   input [VL_W-1:0] lb_elem_reg;
   input [VL_W-1:0] lb_cur_elem_reg;
-  input in_emap;
+  input sp_emap;
+  input [PREG_W-1:0] sth_vs3;
+  input [1:0] sth_emul;
+  input gat_valid_reg;
+  input gat_seg_reg;
+  input [1:0] sp_eew;
   input [63:0] in_strb;
   input [RUN_MAX-1:0] in_ent_valid;
   input [1:0] sth_eew;
@@ -207,7 +217,13 @@ module dvl_stb_checker #(
   sp_live_built :
   assert property (@(posedge clk) disable iff (rst)
       sp_valid && sp_fill == `DVL_FILL_LIVE && sth_valid && sp_age == sth_age
-      |-> sp_map != {MAP_W{1'b0}} && sth_nf == 3'd0 && sth_mode != `DVL_MODE_FF);
+      |-> sp_map != {MAP_W{1'b0}} && sth_mode != `DVL_MODE_FF);
+
+  // a segment line reads rows only from the field groups of its op
+  seg_rows_in_group :
+  assert property (@(posedge clk) disable iff (rst)
+      m_lrdd_valid && gat_valid_reg && gat_seg_reg
+      |-> int'(PREG_W'(m_lrdd_preg - sth_vs3)) < ((int'(sth_nf) + 1) << sth_emul));
 
   // a run never writes a byte twice, so every valid entry owns its own element slot
   function automatic int count_ones(input logic [63:0] bits);
@@ -217,8 +233,15 @@ module dvl_stb_checker #(
 
   run_disjoint :
   assert property (@(posedge clk) disable iff (rst)
-      sp_take && in_emap && sp_fill == `DVL_FILL_LIVE
-      |-> count_ones(in_strb) == (count_ones({56'd0, in_ent_valid}) << sth_eew));
+      sp_take && sp_emap && sp_fill == `DVL_FILL_LIVE
+      |-> count_ones(in_strb) == (count_ones({56'd0, in_ent_valid}) << sp_eew));
+
+  // outside segment ops the line format follows the mode, and the element width is the op's
+  sp_format :
+  assert property (@(posedge clk) disable iff (rst)
+      sp_valid && sp_fill == `DVL_FILL_LIVE && sth_valid && sp_age == sth_age && sth_nf == 3'd0
+      |-> sp_eew == sth_eew && sp_emap == (sth_mode == `DVL_MODE_STRIDE
+      || sth_mode == `DVL_MODE_IDXU || sth_mode == `DVL_MODE_IDXO));
 
   // elements join a transaction only where they write none of its bytes
   merge_disjoint :
