@@ -23,11 +23,11 @@ Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, wri
 | unit | job |
 |---|---|
 | dvl_opq | load and store queues in age order, decode, range disambiguation, store pass-1 results, commit, flush, completion |
-| dvl_agen | load and store generators, line coalescing, mask and tail skipping, misalignment check, next-page translation prefetch |
+| dvl_agen | load and store generators, contiguous line walks and strided, indexed and segment element addresses, runs of elements in one line, mask and tail skipping, misalignment check, next-page translation prefetch |
 | dvl_tlb | two-port translation, sectored and superpage arrays, walks, park queue, SFENCE.VMA, attribute table |
-| dvl_trk | line trackers with replay lists, AXI read IDs, line buffers, in-order write-back head |
-| dvl_ldal | write-back descriptors, rotation, carried lane word, mask and tail policy, faults, load completion |
-| dvl_stb | store data gathering, commit gate, one write transaction at a time, store completion |
+| dvl_trk | line trackers with replay lists, AXI read IDs, line buffers, non-idempotent element reads, in-order write-back head |
+| dvl_ldal | write-back descriptors, rotation, element-map gather, segment deinterleave, carried lane word, mask and tail policy, faults, load completion |
+| dvl_stb | store data gathering from byte and element maps, segment interleave, commit gate, one write transaction at a time, store completion |
 | dvl_axi | AXI4 master, burst formation, registered channels, error mapping |
 
 `doc/microarchitecture.rst` describes the channels between the units and `doc/protocol_models.rst` the Murphi models of the replay protocol.
@@ -37,16 +37,18 @@ Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, wri
 Built and tested (`make test`):
 
 - Unit-stride, fault-only-first, whole-register and mask loads and stores, masked and unmasked, every EEW and LMUL, both mask and tail policies, any vstart, aligned and misaligned bases
-- Line trackers with replay lists: a request to a line already in flight joins its read; reads in flight become no-merge at a flush, a fault cancellation or a store completion
-- Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order as byte-enabled lines
+- Strided loads and stores with any signed stride, including zero and negative, and indexed loads and stores, ordered and unordered, with index EEW 8 to 64. NADDR element addresses a cycle from adders, index rows read on lane port A, and consecutive elements in one line coalesced into one line request of up to eight elements
+- Segment loads and stores, unit-stride, strided and indexed, with two to eight fields, masked per segment (see Known issues for the cases that still fail)
+- Line trackers with replay lists: a request to a line already in flight joins its read. Reads in flight become no-merge at a flush or a fault cancellation, and a store write response makes no-merge only the trackers of the lines it wrote
+- Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
 - Flush by age at every stage, with squashed requests drained as dead fills
 - Sv39 and Sv48 translation with a sectored 4 KB array, a superpage array, concurrent walks joined by page, walk responses in any order, next-page prefetch, permission, canonical and PA_W checks, Bare and M mode
 - SFENCE.VMA by address, ASID, both and global, with invalidate-during-refill, and a whole-TLB flush on a multiple hit
-- Precise page, access, misaligned and AXI-error faults with vstart and tval, and fault-only-first trimming, for the classes above
-- Eight-region attribute table on APB with the C header `sw/dvl_regs.h`; no-load and no-store access faults are checked in the TLB unit testbench
+- Precise page, access (walker and attribute), misaligned and AXI-error faults with vstart and tval, and fault-only-first trimming, for the unit-stride, strided and indexed classes
+- Eight-region attribute table on APB with the C header `sw/dvl_regs.h`, with no-load and no-store access faults and non-idempotent stores written one element per transaction after commit
 - AXI4 master from 64 to 512 data bits, every channel registered and tolerant of stalls
 
-Not built yet: strided, indexed and segment access, the ordering of non-idempotent loads, and the gather path (see Known issues).
+Built but not yet passing its top-level test: non-idempotent loads, which wait until their slot is the write-back head and their op is committed and then read one element at a time (see Known issues).
 
 ## Builds
 
@@ -73,7 +75,8 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make perf` | the performance tests of `dv/tests/perf.txt` alone, at a fixed 60-cycle memory latency, with their figures in `build/perf/results.txt` |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
-| `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, about 20 minutes (outside CI) |
+| `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, 20 to 60 minutes (outside CI) |
+| `make cases` | rebuilds the bare-metal reference programs and reruns them on QEMU to rewrite their expectation files (outside CI; needs `gcc-riscv64-unknown-elf` and `qemu-system-misc`) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test` and the mutant rows of the units named in the Makefile's `MUTANT_UNITS`.
 
