@@ -72,7 +72,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make lint` | Verilator `-Wall` and slang on every build, and the bound checkers with the server build |
 | `make test` | the unit testbenches, the top-level tests of `dv/tests/regress.txt` and the performance tests of `dv/tests/perf.txt` under Verilator 5.052, on fixed seeds |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets, and memories outside the RAM wrapper |
-| `make perf` | the performance tests of `dv/tests/perf.txt` alone, at a fixed 60-cycle memory latency, with their figures in `build/perf/results.txt` |
+| `make test`, `make perf` | the performance tests of `dv/tests/perf.txt` alone, at a fixed 60-cycle memory latency, with their figures in `build/perf/results.txt` |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
 | `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, 20 to 60 minutes (outside CI) |
@@ -82,27 +82,27 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 
 ## Measured results
 
-The performance rows are measured by `make test`, which fails on a missed target, and by `make perf`, which runs them alone. The memory answers 60 cycles after each AR handshake and 60 cycles after each last W beat, walks take 40 cycles, and nothing stalls.
+The performance rows are measured by `make test`, which fails on a missed target, and by `make perf`, which runs the same tests alone. The memory answers 60 cycles after each AR handshake and 60 cycles after each last W beat, walks take 40 cycles, and nothing stalls.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit-stride load, LMUL=8, server, line-aligned base | at least 90% of port bandwidth | 97.5% | `make perf` |
-| the same, server, base off a line boundary | at least 90% | 92.8% | `make perf` |
-| the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 96.9% | `make perf` |
-| unit-stride load, LMUL=8, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make perf` |
-| the same, edge, base off a line boundary | at least 90% | 95.5% | `make perf` |
-| the same, edge, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 95.5% | `make perf` |
-| 32-bit gather over 1 MiB, all TLB hits, server | 0.8 elements per cycle | 1.000 | `make perf` |
-| the same, edge | 0.2 elements per cycle | 0.239 | `make perf` |
-| the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.604 on seed 1, 0.596 on seed 2 (missed, listed as a known issue) | `make perf` |
-| the same, edge | 0.15 elements per cycle | 0.232 | `make perf` |
-| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.906 elements per cycle | `make perf` |
-| the same, edge | none | 0.235 elements per cycle | `make perf` |
-| unit-stride store drain, LMUL=8, server | none | 0.986 bytes per cycle, 1.5% of the port | `make perf` |
-| the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make perf` |
+| unit-stride load, LMUL=8, server, line-aligned base | at least 90% of port bandwidth | 97.5% | `make test`, `make perf` |
+| the same, server, base off a line boundary | at least 90% | 92.8% | `make test`, `make perf` |
+| the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 96.9% | `make test`, `make perf` |
+| unit-stride load, LMUL=8, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make test`, `make perf` |
+| the same, edge, base off a line boundary | at least 90% | 95.5% | `make test`, `make perf` |
+| the same, edge, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 95.5% | `make test`, `make perf` |
+| 32-bit gather over 1 MiB, all TLB hits, server | 0.8 elements per cycle | 1.000 | `make test`, `make perf` |
+| the same, edge | 0.2 elements per cycle | 0.239 | `make test`, `make perf` |
+| the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.604 on seed 1, 0.597 on seed 2 (missed, listed as a known issue) | `make test`, `make perf` |
+| the same, edge | 0.15 elements per cycle | 0.232 | `make test`, `make perf` |
+| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.906 elements per cycle | `make test`, `make perf` |
+| the same, edge | none | 0.235 elements per cycle | `make test`, `make perf` |
+| unit-stride store drain, LMUL=8, server | none | 0.986 bytes per cycle, 1.5% of the port | `make test`, `make perf` |
+| the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
-| 2,000 random ops of every class per seed | clean scoreboard | fails, strided, indexed and segment not built | `make test` |
-| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +250.3 ps (298,441 cells, 41,386 um2 without the two RAMs) | `make synth` |
+| 2,000 random ops of every class per seed (`random_mix`, `random_faults`) | clean scoreboard | fails in both shipped builds on masked unit-stride segment ops and line-straddling store segments; 300-op runs of `random_faults` are clean in the four CI extremes | `make test` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | CLOCK_ROW | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
@@ -110,16 +110,18 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 ## Known issues
 
-- Strided, indexed and segment loads and stores are not built. Such ops complete OK without accessing memory or writing a register, so `no_access` and `random_mix` fail (listed in `dv/tests/known_issues.txt`).
-- Gathers with one element in 16 missing the TLB reach 0.596 to 0.613 elements per cycle in the server build over seeds 1 to 7, against a target of 0.6. Seeds 2 and 3 miss it, and seed 2 is run and listed in `dv/tests/known_issues.txt`.
-- Loads from non-idempotent regions are not held until commit and go out as ordinary line reads. Stores to them are written one element per transaction, as specified.
-- The segment fault-only-first program of the QEMU set (`seg2ff32_trim`) fails, because segment access is not built (`cases` seeds 3 and 4 in `dv/tests/known_issues.txt`).
+The runs that fail are listed in `dv/tests/known_issues.txt` with their causes, and CI reports them without failing.
+
+- Masked unit-stride segment loads and stores are wrong: such a load writes wrong bytes or misses the fault of an active segment, and such a store can write a segment the mask turns off, miss a page fault or never complete (`random_mix`, `seg_fault`, server `seg_straddle`). The other segment forms pass `ff_resume_seg`, edge `seg_straddle`, `flush_mix` and the QEMU segment program.
+- A store segment that straddles a line boundary is written as two transactions, not as the one two-line transaction the specification states, so an AXI error on its second line reports tval at the line start after the first part is written (`random_faults` in both shipped builds).
+- Non-idempotent loads: in the edge build a non-idempotent read reaches the port before the writes of an older non-idempotent store (`ni_order` seed 52). The server run passes.
+- Gathers with one element in 16 missing the TLB reach 0.597 to 0.613 elements per cycle in the server build, against a target of 0.6. Seed 2 misses it and is listed.
 - The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
 - Coverage, formal proofs and `make pnr` are not set up yet.
 
 ## Reference programs
 
-The requirements ask for fault-only-first trimming and vstart resume to match Spike on bare-metal RV64GCV programs. Spike is not served as a package here, so QEMU's riscv64 system emulator, the nearest package, is used instead (`qemu-system-riscv64` 10.0 from the Debian package `qemu-system-misc`, run as `-M virt -cpu rv64,v=true,vlen=N,elen=64 -bios none`). Twenty-one programs built with `gcc-riscv64-unknown-elf` each run one vector load or store at VLEN 1024 and 256 and dump what QEMU did. `make cases` rebuilds and reruns them outside CI and rewrites the expectation files in `dv/tests/cases/expected`. `make test` reads the committed files through the test `cases`, so CI needs neither tool. The 20 programs without segments match the unit in both shipped builds. The cases, their fault conditions and the choices of QEMU that are not compared are listed in `doc/verification.rst`.
+The requirements ask for fault-only-first trimming and vstart resume to match Spike on bare-metal RV64GCV programs. Spike is not served as a package here, so QEMU's riscv64 system emulator, the nearest package, is used instead (`qemu-system-riscv64` 10.0 from the Debian package `qemu-system-misc`, run as `-M virt -cpu rv64,v=true,vlen=N,elen=64 -bios none`). Twenty-one programs built with `gcc-riscv64-unknown-elf` each run one vector load or store at VLEN 1024 and 256 and dump what QEMU did. `make cases` rebuilds and reruns them outside CI and rewrites the expectation files in `dv/tests/cases/expected`. `make test` reads the committed files through the test `cases`, so CI needs neither tool. All 21 programs, the segment one included, match the unit in both shipped builds. The cases, their fault conditions and the choices of QEMU that are not compared are listed in `doc/verification.rst`.
 
 ## Repository
 
