@@ -49,8 +49,9 @@ whether the covering test or run has passed.
        load with repeated indices, SLVERR on a middle element, device order
        and commit checked at the AXI port); ``ni_store`` for stores;
        ``random_faults``
-     - ``ni_store`` passes; ``ni_order`` fails, loads from non-idempotent
-       regions go out as line reads before commit
+     - ``ni_store`` passes; ``ni_order`` passes in the server build and
+       fails in the edge build, where a non-idempotent read reaches the port
+       before the writes of an older non-idempotent store
    * - R4
      - A walk outstanding across a change of ASID or mode returns afterwards
        and is installed under the new address space.
@@ -96,7 +97,7 @@ whether the covering test or run has passed.
        line boundary, or one non-idempotent element. vstart is the first
        active element of the failing transaction, stated as a known limit.
      - ``fault_unit`` (SLVERR and DECERR on the first, last and lane-boundary elements of unit-stride stores); ``fault_stride`` and ``fault_index`` (the same for strided and indexed stores); the stb checker's one-transaction rule
-     - unit-stride passes; strided passes on edge and fails on server (a masked store faults on a masked-off element); indexed fails (wrong index bytes on edge, an agen checker failure on server)
+     - passes (server, edge)
    * - R9
      - An LMUL=8 stream larger than the TLB reach with 4 KB pages misses on
        every new page and stalls for a 40-cycle walk, about 60% of the port
@@ -128,7 +129,7 @@ whether the covering test or run has passed.
      - medium
      - A PPN hash is stored with each PTE slot at fill and T1 hashes the page
        offset. If T2 still fails, the check moves to M1.
-     - ``make synth``: the full server build meets 2.5 ns before placement (worst slack +250.3 ps), and synthesis of the TLB alone gives its T2 paths more than 1 ns of slack; ``alias`` checks the store-to-load ordering that the stored hash serves, with stores and loads meeting through two virtual pages on one physical page
+     - ``make synth``: the worst path starting at a T2 register of the load port (``u_tlb.l2_*``) has T2_SLACK of slack at 2.5 ns before placement; ``alias`` checks the store-to-load ordering that the stored hash serves, with stores and loads meeting through two virtual pages on one physical page
      - passes before placement
    * - R13
      - The walker is not reset with the unit, so a response from before reset

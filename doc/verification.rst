@@ -527,3 +527,9 @@ the memory when a read or write is accepted, so tests change the map only
 while no live op still has to read or write the beats concerned. A stale translation is
 caught by its data, because the old and the new page hold different bytes.
 AR and AW addresses are not compared with the model's translations.
+
+The runs listed in ``dv/tests/known_issues.txt`` fail on the design: masked
+unit-stride segment loads and stores, store segments that straddle a line
+boundary, the device order of non-idempotent accesses in the edge build, and
+one seed of the server gather-with-misses target. Line coverage, the cover
+points of the test plan and the formal proofs are not measured yet.
