@@ -461,8 +461,7 @@ only where QEMU makes the choice that :doc:`interface` fixes:
   The window ends at the end of RAM, so those bytes are not compared.
 
 ``make test`` runs ``cases`` on seeds 1 (server) and 2 (edge), which pass,
-and the segment program on seeds 3 and 4, which fail because segment access
-is not built and are listed in ``dv/tests/known_issues.txt``. The cases run
+and the segment program on seeds 3 and 4, which pass as well. The cases run
 one at a time on an idle unit with mild backpressure, so they do not test
 faults among other ops in flight. Strided and indexed programs are not in
 the set.
