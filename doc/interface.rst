@@ -1656,10 +1656,6 @@ transaction is issued. A store transaction is one line (or two for a segment
 that straddles a line boundary), so up to a line of the store's bytes at or
 above vstart may have changed when it traps.
 
-Two elements of a non-idempotent indexed load that name the same address and
-fall in one line request are each read from the device, in order, but both
-are written with the data of the later read.
-
 A store segment that straddles a 4 KB page is written as two transactions.
 An AXI error on the second part is reported with vstart at that segment after
 its first part has been written, so bytes of segment vstart can be in memory

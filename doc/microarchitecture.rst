@@ -669,6 +669,7 @@ wait while the sequencer has a request for the shared AR skid.
 
 Elements are taken in map order: element starts of the byte mask in
 ascending offset for ``emap`` = 0, and valid run entries in entry order for
-``emap`` = 1. Two entries with the same offset are read twice, but the
-buffer keeps one beat per offset, so both are written back with the later
-data.
+``emap`` = 1. The buffer keeps one copy of each line offset, so a slot must
+never hold two entries at one offset. The generator guarantees this by
+starting a new load run at a repeated offset, and the agen checker asserts
+it.
