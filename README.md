@@ -102,9 +102,11 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed (`random_mix`, `random_faults`) | clean scoreboard | fails in both shipped builds on masked unit-stride segment ops and line-straddling store segments; 300-op runs of `random_faults` are clean in the four CI extremes | `make test` |
-| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | CLOCK_ROW | `make synth` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +374.7 ps (547,355 cells, 68,604 um2 without the two RAMs), measured before segment stores were added to stb; the build with them is not yet timed | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
+
+The worst setup paths of that run are the 64-bit element address adds of the element generators (`u_agen.u_ld_elem` and `u_st_elem`, A1 to A2, +374.7 ps and up), then the load range registers of `u_opq` (+422.7 ps). The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +831.0 ps. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
 
