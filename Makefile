@@ -17,6 +17,7 @@ MUTANT_TIMEOUT ?= 300
 
 # compile jobs of one testbench build; the runners build several at once
 TB_BUILD_JOBS ?= 2
+export TB_BUILD_JOBS
 
 # mutant builds compile the model without optimisation, because each one runs a single short test
 MUTANT_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"

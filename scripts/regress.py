@@ -68,7 +68,7 @@ def build(config, rtl, tb_dir, log_path, unit=None, tb_flags=""):
         with open(local_list, "w") as out:
             out.write("\n".join(entries) + "\n")
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "-j", "2", "--top-module", top, "-f", local_list, "--Mdir", tb_dir, "-o", "V" + top]
+                   "-j", os.environ.get("TB_BUILD_JOBS", "2"), "--top-module", top, "-f", local_list, "--Mdir", tb_dir, "-o", "V" + top]
         command += config_params(rtl, config)
     with open(log_path, "w") as log:
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
