@@ -193,7 +193,7 @@ module dvl_agen_elem #(
   wire in_indexed = op_mode == `DVL_MODE_IDXU || op_mode == `DVL_MODE_IDXO;
   wire in_strided = op_mode == `DVL_MODE_STRIDE;
   wire [3:0] in_fields = {1'b0, op_nf} + 4'd1;
-  wire [63:0] in_stride = in_strided ? op_stride : {58'd0, {2'b00, in_fields} << op_eew};
+  wire [63:0] in_stride = in_strided ? op_stride : {60'd0, in_fields} << op_eew;
   wire in_end_only = op_vstart >= op_evl;
   wire [2:0] in_row_log = ROWB_LOG[2:0] - {1'b0, op_ieew};
   wire [N_LOG:0] in_group_log;
