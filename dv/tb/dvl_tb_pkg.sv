@@ -10,6 +10,7 @@ package dvl_tb_pkg;
   `include "ref/dvl_op_gen.sv"
 
   `include "env/dvl_env.sv"
+  `include "env/dvl_random_cover.sv"
 
   `include "tests/dvl_test_base.sv"
   `include "tests/dvl_tests.sv"
@@ -17,6 +18,7 @@ package dvl_tb_pkg;
   `include "tests/dvl_tests_perf.sv"
   `include "tests/dvl_tests_mixed.sv"
   `include "tests/dvl_tests_fault.sv"
+  `include "tests/dvl_tests_random.sv"
   `include "tests/dvl_test_list.sv"
 
   // set by the testbench top before the first clock edge

@@ -455,6 +455,19 @@ class dvl_env;
   int resets;
   int traps;
   int trims;
+  int random_flushes;
+  int apb_writes;
+
+  // memory behaviour seen at the port: error beats and responses taken, reads finished ahead of an older
+  // one, beats of one read between those of another, and cycles a ready beat or response was held back
+  int r_slverr;
+  int r_decerr;
+  int b_slverr;
+  int b_decerr;
+  int r_reordered;
+  int r_interleaved;
+  int r_held;
+  int b_held;
 
   // completions taken, with their ops, in the order taken
   dvl_cpl cpl_log[$];

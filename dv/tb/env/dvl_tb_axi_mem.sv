@@ -214,9 +214,12 @@ module dvl_tb_axi_mem
       env.r_beats++;
       if (env.r_first_cycle < 0) env.r_first_cycle = longint'(cycle);
       env.r_last_cycle = longint'(cycle);
+      if (current.resp[current.beat] == 2'b10) env.r_slverr++;
+      if (current.resp[current.beat] == 2'b11) env.r_decerr++;
       current.beat++;
       if (current.beat > current.len) begin
         foreach (reads[i]) if (reads[i] == current) begin
+          if (i > 0) env.r_reordered++;
           reads.delete(i);
           break;
         end
@@ -233,6 +236,9 @@ module dvl_tb_axi_mem
       foreach (reads[i]) if (next == null && beat_ready(reads[i])) next = reads[i];
     end else if (!env.rng.chance(env.knobs.r_valid_pct)) begin
       next = null;
+      foreach (reads[i]) if (next == null && beat_ready(reads[i])) next = reads[i];
+      if (next != null) env.r_held++;
+      next = null;
     end else if (current != null && !env.knobs.rd_interleave) begin
       if (beat_ready(current)) next = current;
     end else begin
@@ -248,7 +254,10 @@ module dvl_tb_axi_mem
         end
       end
     end
-    if (next != null) present_beat(next);
+    if (next != null) begin
+      foreach (reads[i]) if (reads[i] != next && reads[i].beat > 0) env.r_interleaved++;
+      present_beat(next);
+    end
   endfunction
 
   // writes: a burst is performed when its last beat arrives, and not at all on an error
@@ -326,16 +335,19 @@ module dvl_tb_axi_mem
 
     // b
     if (bvalid_q && m_axi_bready) begin
+      if (b_resp[0] == 2'b10) env.b_slverr++;
+      if (b_resp[0] == 2'b11) env.b_decerr++;
       void'(b_id.pop_front());
       void'(b_resp.pop_front());
       void'(b_due.pop_front());
       bvalid_q = 0;
     end
-    if (!bvalid_q && b_due.size() > 0 && b_due[0] <= longint'(cycle) + 1 &&
-        env.rng.chance(env.knobs.b_valid_pct)) begin
-      bvalid_q = 1;
-      m_axi_bid <= AXI_ID_W'(b_id[0]);
-      m_axi_bresp <= b_resp[0];
+    if (!bvalid_q && b_due.size() > 0 && b_due[0] <= longint'(cycle) + 1) begin
+      if (env.rng.chance(env.knobs.b_valid_pct)) begin
+        bvalid_q = 1;
+        m_axi_bid <= AXI_ID_W'(b_id[0]);
+        m_axi_bresp <= b_resp[0];
+      end else env.b_held++;
     end
   endfunction
 

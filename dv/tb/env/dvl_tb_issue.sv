@@ -661,6 +661,7 @@ module dvl_tb_issue
       ITEM_SFENCE: present_sfence(item.rs1_valid, item.vaddr, item.rs2_valid, item.sfence_asid);
       ITEM_ACTION: item.action.apply(env);
       ITEM_APB: begin
+        env.apb_writes++;
         apb_sel_q = 1;
         apb_enable_q = 0;
         apb_readback = 0;
@@ -718,6 +719,7 @@ module dvl_tb_issue
         withdraw();
         do_flush(age);
         flushing = 1;
+        env.random_flushes++;
         if (env.rng.chance(env.knobs.sfence_after_flush_pct)) state = SFENCE_WAIT;
       end
     end

@@ -53,6 +53,8 @@ class dvl_op_gen;
   int vstart_ge_vl_pct = 3;
   int masked_pct = 30;
   int active_pct = 70;
+  // when not empty, each masked op takes its share of active elements from this set instead
+  int active_pct_set[$];
   int vta_pct = 50;
   int vma_pct = 50;
 
@@ -306,12 +308,15 @@ class dvl_op_gen;
       return null;
 
     // mask register
-    if (!op.vm)
+    if (!op.vm) begin
+      int density;
+      density = (active_pct_set.size() > 0) ? pick_from(active_pct_set) : active_pct;
       for (int b = 0; b < cfg.vlenb(); b++) begin
         bit [7:0] bits;
-        for (int i = 0; i < 8; i++) bits[i] = chance(active_pct);
+        for (int i = 0; i < 8; i++) bits[i] = chance(density);
         add_source(op.v0, b, bits);
       end
+    end
 
     // base address inside one window
     window = $urandom() % window_low.size();

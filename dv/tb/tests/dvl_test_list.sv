@@ -98,6 +98,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.contiguous_only = name == "random_faults_contiguous";
       test = t;
     end
+    "random_dense": begin
+      dvl_test_random_dense t = new();
+      test = t;
+    end
     "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin
       dvl_test_perf_stream t = new();
       t.misaligned = name == "perf_stream_misaligned";

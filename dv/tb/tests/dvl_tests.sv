@@ -448,6 +448,16 @@ endclass
 class dvl_test_random_mix extends dvl_test_base;
   dvl_op_gen gen;
   bit contiguous_only;
+  bit faults;
+  bit mask_kinds;
+  bit write_errors;
+  int masks[string];
+
+  // 2,000 ops of the server build need more than the default run limit, because flushes and traps
+  // send many of them twice, so the limit grows with the op count
+  function void budget(dvl_env env);
+    if (500 * longint'(op_count) > env.knobs.max_cycles) env.knobs.max_cycles = 500 * longint'(op_count);
+  endfunction
 
   // source contents of the generated op, placed group-relative for the issue logic
   function void take_sources(dvl_env env, dvl_uop op, dvl_op_item item);
@@ -455,6 +465,8 @@ class dvl_test_random_mix extends dvl_test_base;
     int data_regs;
     int index_regs;
     int position;
+    int active;
+    string kind;
     vlenb = env.cfg.vlenb();
     data_regs = dvl_op_util::data_regs(op);
     index_regs = dvl_op_util::index_regs(op);
@@ -467,6 +479,15 @@ class dvl_test_random_mix extends dvl_test_base;
         item.vs2_data[position] = gen.src_data[n];
       end
     end
+
+    // masks as generated, by their active elements from vstart to vl
+    if (!op.vm && op.vstart < op.vl) begin
+      active = 0;
+      for (int e = op.vstart; e < op.vl; e++) active += item.v0_data[e/8][e%8];
+      kind = (active == 0) ? "none_active" : (active == op.vl - op.vstart) ? "all_active" : "some_active";
+      if (masks.exists(kind)) masks[kind]++;
+      else masks[kind] = 1;
+    end
   endfunction
 
   virtual function void configure(dvl_env env);
@@ -477,6 +498,7 @@ class dvl_test_random_mix extends dvl_test_base;
     apply_plusargs();
     use_paged(env, 4'd8, 64'h0000_0012_3400_0000, 32);
     mild_backpressure(env);
+    budget(env);
     env.knobs.flush_permille = 4;
     env.knobs.sfence_after_flush_pct = 25;
     gen = new(env.cfg);
@@ -502,5 +524,99 @@ class dvl_test_random_mix extends dvl_test_base;
       op.v0 = -1;
       env.add(item);
     end
+  endfunction
+
+  // kinds every run must produce; field counts, widths, trims, misaligned faults and axi errors need
+  // 1,000 ops, and only the variants with dense error maps promise error responses on writes
+  virtual function void promise(dvl_random_cover coverage);
+    string forms[$];
+    string segment_forms[$];
+    forms = '{"unit", "whole", "mask"};
+    if (!contiguous_only) forms = '{"unit", "stride", "idxu", "idxo", "whole", "mask"};
+    segment_forms = '{"unit", "stride", "idxu", "idxo"};
+
+    // classes
+    foreach (forms[f]) begin
+      coverage.promise({"class.", forms[f], ".load"});
+      coverage.promise({"class.", forms[f], ".store"});
+    end
+    coverage.promise("class.ff.load");
+    if (!contiguous_only) begin
+      foreach (segment_forms[f]) begin
+        coverage.promise({"class.seg_", segment_forms[f], ".load"});
+        coverage.promise({"class.seg_", segment_forms[f], ".store"});
+      end
+      coverage.promise("class.seg_ff.load");
+    end
+
+    // fields and widths
+    if (op_count >= 1000) begin
+      if (!contiguous_only) begin
+        segment_forms.push_back("ff");
+        foreach (segment_forms[f]) for (int nf = 2; nf <= 8; nf++)
+          coverage.promise($sformatf("nf.%s.%0d", segment_forms[f], nf));
+      end
+      for (int nf = 1; nf <= 8; nf *= 2) coverage.promise($sformatf("nf.whole.%0d", nf));
+      forms.push_back("ff");
+      foreach (forms[f])
+        if (forms[f] != "mask")
+          for (int eew = 8; eew <= 64; eew *= 2) coverage.promise($sformatf("eew.%s.%0d", forms[f], eew));
+    end
+
+    // policies and start points
+    for (int vm = 0; vm < 2; vm++)
+      for (int vta = 0; vta < 2; vta++)
+        for (int vma = 0; vma < 2; vma++) coverage.promise($sformatf("policy.vm%0d_vta%0d_vma%0d", vm, vta, vma));
+    coverage.promise("status.ok");
+    if (op_count >= 200) begin
+      coverage.promise("start.vl_zero");
+      coverage.promise("start.inside");
+      coverage.promise("start.past_vl");
+      coverage.promise("axi.r_reordered");
+      coverage.promise("axi.r_interleaved");
+      coverage.promise("axi.r_held");
+      coverage.promise("axi.b_held");
+      coverage.promise("issue.flush");
+      coverage.promise("issue.sfence");
+    end
+
+    if (mask_kinds) begin
+      coverage.promise("mask.none_active");
+      coverage.promise("mask.all_active");
+      coverage.promise("mask.some_active");
+    end
+
+    // faults
+    if (!faults) return;
+    coverage.promise("status.trap");
+    if (op_count >= 200) begin
+      coverage.promise("cause.load.5");
+      coverage.promise("cause.store.7");
+      coverage.promise("cause.load.13");
+      coverage.promise("cause.store.15");
+      coverage.promise("issue.attr_write");
+      if (!contiguous_only) coverage.promise("ni.access");
+    end
+    if (op_count >= 1000) begin
+      coverage.promise("status.trim");
+      coverage.promise("cause.load.4");
+      coverage.promise("cause.store.6");
+      coverage.promise("axi.r_slverr");
+      coverage.promise("axi.r_decerr");
+      if (!contiguous_only) coverage.promise("status.segment_trap");
+    end
+    if (write_errors) begin
+      coverage.promise("axi.b_slverr");
+      coverage.promise("axi.b_decerr");
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    dvl_random_cover coverage;
+    coverage = new();
+    coverage.collect(env);
+    foreach (masks[kind]) coverage.add({"mask.", kind}, masks[kind]);
+    promise(coverage);
+    coverage.report(env, name);
   endfunction
 endclass

@@ -626,6 +626,10 @@ class dvl_test_random_faults extends dvl_test_random_mix;
   localparam u64_t ACCESS_PA = 64'h6000_0000;
   localparam u64_t NI_PA = 64'h7000_0000;
 
+  // generator and error map changes of a variant, made before the first op is generated
+  virtual function void tune(dvl_env env, u64_t good[$]);
+  endfunction
+
   virtual function void configure(dvl_env env);
     dvl_uop op;
     dvl_op_item item;
@@ -635,6 +639,7 @@ class dvl_test_random_faults extends dvl_test_random_mix;
     int pages;
     int role;
     op_count = 2000;
+    faults = 1;
     apply_plusargs();
     pages = 32;
     region_va = 64'h0000_0012_3400_0000;
@@ -665,9 +670,15 @@ class dvl_test_random_faults extends dvl_test_random_mix;
     end
 
     mild_backpressure(env);
+    budget(env);
     env.knobs.flush_permille = 4;
     env.knobs.sfence_after_flush_pct = 25;
     dvl_attr_steps::region(env, 0, ACCESS_PA, 24, 0, 1, 1, 1);
+
+    // a whole-register load of eight registers from device memory reads every byte on its own, at
+    // about 25 cycles a read with this memory, and completes only after the last one
+    if (!contiguous_only && 8 * env.cfg.vlenb() * 40 > env.knobs.stall_limit)
+      env.knobs.stall_limit = 8 * env.cfg.vlenb() * 40;
     dvl_attr_steps::region(env, 1, NI_PA, 24, !contiguous_only, 0, 0, 1);
 
     gen = new(env.cfg);
@@ -675,6 +686,7 @@ class dvl_test_random_faults extends dvl_test_random_mix;
     gen.segment_pct = contiguous_only ? 0 : 15;
     gen.misalign_pct = 2;
     gen.index_max = 16 * 1024;
+    tune(env, good);
     for (int i = 0; i < op_count; i++) begin
       // a table write now and then over one ordinary page: it turns device memory or no-load
       if (i % 200 == 199) begin
