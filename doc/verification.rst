@@ -224,6 +224,11 @@ reported but do not fail the target.
        every 200 ops. ``random_faults_contiguous`` keeps to unit-stride,
        whole-register, mask and fault-only-first ops and leaves device
        memory out
+   * - ``random_dense``
+     - ``random_faults`` with half of the ops masked, each mask drawn with
+       no, 5%, half, 95% or every element active, and SLVERR or DECERR on
+       32 lines instead of 8, so that stores meet error responses as often
+       as loads do
    * - ``unit_tlb``
      - the TLB alone against an independent Sv39/Sv48 translation model:
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
@@ -259,6 +264,91 @@ the memory when a read or write is accepted, so tests change the map only
 while no live op still has to read or write the beats concerned. A stale translation is
 caught by its data, because the old and the new page hold different bytes.
 AR and AW addresses are not compared with the model's translations.
+
+Random runs
+-----------
+
+The generated ops of ``random_mix``, ``random_contiguous``,
+``random_faults``, ``random_faults_contiguous`` and ``random_dense`` are
+drawn by ``dv/tb/ref/dvl_op_gen.sv``. The eight kinds (unit-stride,
+strided, unordered and ordered indexed, segment, whole-register, mask and
+fault-only-first) have equal weight, and loads and stores come in the ratio
+60 to 40 (a fault-only-first store becomes a unit-stride one). A segment op
+has 2 to 8 fields and any form but whole-register and mask, and 15% of the
+other unit-stride, strided, indexed and fault-only-first ops are segment
+ops as well. Every EEW, SEW and LMUL with a legal EMUL is drawn, with
+30% of the ops masked with 70% of their elements active, vta and vma at
+random, vl = 0 in 3% of the ops, vl = VLMAX in 30%, vstart inside vl in 10%
+and vstart past vl in 3%. The memory reorders and interleaves reads across
+IDs and holds back R beats, B responses and every ready signal (the mild
+backpressure of the base test), and the issue logic flushes at random about
+once every 250 cycles, a quarter of the flushes followed by SFENCE.VMA.
+
+Each run ends with a coverage summary of ``COVER`` lines, one for each group
+below, and fails with ``COVER MISSING`` for every kind it promises that
+never occurred.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - counts
+   * - ``class``
+     - completed ops by class (``unit``, ``stride``, ``idxu``, ``idxo``,
+       ``whole``, ``mask``, ``ff``, and ``seg_`` followed by the form for
+       segment ops), loads and stores apart
+   * - ``nf``
+     - segment ops by form and field count, whole-register ops by register
+       count
+   * - ``eew``
+     - ops by form and EEW (the index EEW for indexed ops)
+   * - ``policy``
+     - ops by vm, vta and vma
+   * - ``start``
+     - ops with vl = 0, with 0 < vstart < evl and with vstart >= evl
+   * - ``status``, ``cause``
+     - completions by status, traps by load or store and cause, and traps of
+       segment ops
+   * - ``mask``
+     - generated masked ops with no, some or every element from vstart to
+       vl active
+   * - ``axi``
+     - read beats and write responses with SLVERR or DECERR, reads that
+       finished while an older read was still open, beats sent while
+       another read was part-way through, and cycles in which a ready R beat
+       or B response was held back
+   * - ``issue``
+     - random flushes, flushes after a trap, SFENCE.VMA, attribute table
+       writes and squashed ops
+   * - ``ni``
+     - accesses to non-idempotent regions
+
+Every run promises each class it generates, as a load and as a store
+(fault-only-first as a load only), the eight combinations of vm, vta and
+vma, and an OK completion. A run of 200 ops or more also promises vl = 0,
+vstart inside and past vl, reordered and interleaved reads, held R beats
+and B responses, random flushes and SFENCE.VMA. A run of 1,000 ops or more
+also promises every field count from 2 to 8 of each segment form, every
+whole-register count and every EEW of each form. The fault tests promise a
+trap, and from 200 ops load and store page faults and access faults, an
+attribute table write and, except in ``random_faults_contiguous``, a
+non-idempotent access. From 1,000 ops they also promise a trim, misaligned
+load and store faults, SLVERR and DECERR on reads, and a segment trap.
+``random_dense`` also promises SLVERR and DECERR on writes and each of the
+three kinds of mask. The thresholds follow from the counts of 2,000-op
+runs of ``random_faults`` in the edge build, in which the rarest promised
+kind, a trim, occurred 3 to 6 times. Write errors are not promised by
+``random_faults``, because its eight error lines gave no DECERR response on
+a write in 2,000 ops of seed 1005, and that is why ``random_dense`` was
+added.
+
+The random tests allow 500 cycles an op where that is more than the default
+run limit of 400,000 cycles, because 2,000 ops of the server build need
+more (flushes and traps send many ops twice). ``random_faults`` and
+``random_dense`` allow 40 cycles for each byte of eight registers between
+two dispatches or completions (40,960 cycles in the server build) where the
+default of 20,000 is less, because a whole-register load of eight registers
+from device memory reads each byte on its own and completes after the last.
 
 Performance
 -----------
@@ -514,18 +604,6 @@ there.
 
 Not yet covered
 ---------------
-
-The shipped builds run every test, and ``make test`` also runs the
-performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
-``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
-``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
-the unit testbenches.
-
-The reference model reads the AXI error map when an op is dispatched, and
-the memory when a read or write is accepted, so tests change the map only
-while no live op still has to read or write the beats concerned. A stale translation is
-caught by its data, because the old and the new page hold different bytes.
-AR and AW addresses are not compared with the model's translations.
 
 The runs listed in ``dv/tests/known_issues.txt`` fail on the design: masked
 unit-stride segment loads and stores, store segments that straddle a line
