@@ -333,14 +333,15 @@ whole-register count and every EEW of each form. The fault tests promise a
 trap, and from 200 ops load and store page faults and access faults, an
 attribute table write and, except in ``random_faults_contiguous``, a
 non-idempotent access. From 1,000 ops they also promise a trim, misaligned
-load and store faults, SLVERR and DECERR on reads, and a segment trap.
-``random_dense`` also promises SLVERR and DECERR on writes and each of the
-three kinds of mask. The thresholds follow from the counts of 2,000-op
-runs of ``random_faults`` in the edge build, in which the rarest promised
-kind, a trim, occurred 3 to 6 times. Write errors are not promised by
-``random_faults``, because its eight error lines gave no DECERR response on
-a write in 2,000 ops of seed 1005, and that is why ``random_dense`` was
-added.
+load and store faults, an AXI error response and a segment trap.
+``random_dense`` also promises SLVERR and DECERR on reads and on writes
+(``axi.error`` counts all four) and each of the three kinds of mask. The
+thresholds follow from the counts of 2,000-op runs of ``random_faults`` in
+the edge build, in which the rarest promised kind, a trim, occurred 3 to 6
+times. ``random_faults`` does not promise each error kind, because its
+eight error lines, each SLVERR or DECERR at random, gave no write DECERR in
+2,000 ops of seed 1005 and no read SLVERR in seed 1009, and that is why
+``random_dense`` was added.
 
 The random tests allow 500 cycles an op where that is more than the default
 run limit of 400,000 cycles, because 2,000 ops of the server build need

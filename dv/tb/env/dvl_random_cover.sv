@@ -86,6 +86,7 @@ class dvl_random_cover;
     add("axi.r_decerr", env.r_decerr);
     add("axi.b_slverr", env.b_slverr);
     add("axi.b_decerr", env.b_decerr);
+    add("axi.error", env.r_slverr + env.r_decerr + env.b_slverr + env.b_decerr);
     add("axi.r_reordered", env.r_reordered);
     add("axi.r_interleaved", env.r_interleaved);
     add("axi.r_held", env.r_held);

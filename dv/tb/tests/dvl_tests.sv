@@ -450,7 +450,7 @@ class dvl_test_random_mix extends dvl_test_base;
   bit contiguous_only;
   bit faults;
   bit mask_kinds;
-  bit write_errors;
+  bit error_kinds;
   int masks[string];
 
   // 2,000 ops of the server build need more than the default run limit, because flushes and traps
@@ -527,7 +527,7 @@ class dvl_test_random_mix extends dvl_test_base;
   endfunction
 
   // kinds every run must produce; field counts, widths, trims, misaligned faults and axi errors need
-  // 1,000 ops, and only the variants with dense error maps promise error responses on writes
+  // 1,000 ops, and only a variant with a dense error map promises each error kind on reads and writes
   virtual function void promise(dvl_random_cover coverage);
     string forms[$];
     string segment_forms[$];
@@ -601,11 +601,12 @@ class dvl_test_random_mix extends dvl_test_base;
       coverage.promise("status.trim");
       coverage.promise("cause.load.4");
       coverage.promise("cause.store.6");
-      coverage.promise("axi.r_slverr");
-      coverage.promise("axi.r_decerr");
+      coverage.promise("axi.error");
       if (!contiguous_only) coverage.promise("status.segment_trap");
     end
-    if (write_errors) begin
+    if (error_kinds) begin
+      coverage.promise("axi.r_slverr");
+      coverage.promise("axi.r_decerr");
       coverage.promise("axi.b_slverr");
       coverage.promise("axi.b_decerr");
     end

@@ -4,7 +4,7 @@ class dvl_test_random_dense extends dvl_test_random_faults;
   virtual function void tune(dvl_env env, u64_t good[$]);
     u64_t pa;
     mask_kinds = 1;
-    write_errors = 1;
+    error_kinds = 1;
     gen.masked_pct = 50;
     gen.active_pct_set = '{0, 5, 50, 95, 100};
     for (int n = 0; n < 24; n++) begin
