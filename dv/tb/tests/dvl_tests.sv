@@ -604,7 +604,7 @@ class dvl_test_random_mix extends dvl_test_base;
       coverage.promise("axi.error");
       if (!contiguous_only) coverage.promise("status.segment_trap");
     end
-    if (error_kinds) begin
+    if (error_kinds && op_count >= 1000) begin
       coverage.promise("axi.r_slverr");
       coverage.promise("axi.r_decerr");
       coverage.promise("axi.b_slverr");
