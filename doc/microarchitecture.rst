@@ -330,6 +330,13 @@ fault cancellation or a flush sends an END slot (dead after a flush) if its
 last slot is not yet out. Translation prefetch is used only by the line
 walker.
 
+The tlb forgets a fault or cancellation once its pulse has passed, so agen
+applies the pulse to every request of the load it still holds. Groups of
+the load in A1, A2 and the group queue are marked stopped, and its requests
+in the request register of either generator and in stages 2 to 4 of the
+line walker are sent dead. No request of a stopped load can then read
+memory after the pulse, which matters for non-idempotent regions.
+
 Gather rate
 ~~~~~~~~~~~
 

@@ -582,6 +582,7 @@ module dvl_agen_elem #(
 
   wire a2_accept;
   wire a1_flushed = flush_valid && age_younger(a1_age_reg, flush_age);
+  wire a1_stopped = STORE == 0 && ((stop_valid && stop_age == a1_age_reg) || (stop2_valid && stop2_age == a1_age_reg));
   assign a1_accept = !a1_valid_reg || a2_accept;
 
   always @(posedge clk) begin
@@ -603,8 +604,9 @@ module dvl_agen_elem #(
       a1_active_reg <= grp_present & grp_mask;
       a1_p_reg <= grp_p;
       a1_q_reg <= grp_q;
-    end else if (a1_flushed) begin
-      a1_dead_reg <= 1'b1;
+    end else begin
+      if (a1_flushed) a1_dead_reg <= 1'b1;
+      if (a1_stopped) a1_kill_reg <= 1'b1;
     end
   end
 
@@ -629,6 +631,7 @@ module dvl_agen_elem #(
 
   wire q_room;
   wire a2_flushed = flush_valid && age_younger(a2_age_reg, flush_age);
+  wire a2_stopped = STORE == 0 && ((stop_valid && stop_age == a2_age_reg) || (stop2_valid && stop2_age == a2_age_reg));
   wire a2_go = a2_valid_reg && q_room;
   assign a2_accept = !a2_valid_reg || a2_go;
 
@@ -641,7 +644,7 @@ module dvl_agen_elem #(
     if (a2_accept && a1_valid_reg) begin
       a2_first_reg <= a1_first_reg;
       a2_last_reg <= a1_last_reg;
-      a2_kill_reg <= a1_kill_reg;
+      a2_kill_reg <= a1_kill_reg || a1_stopped;
       a2_dead_reg <= a1_dead_reg || a1_flushed;
       a2_age_reg <= a1_age_reg;
       a2_tag_reg <= a1_tag_reg;
@@ -650,8 +653,9 @@ module dvl_agen_elem #(
       a2_flat_end_reg <= a1_flat_end_reg;
       a2_active_reg <= a1_active_reg;
       a2_addr_reg <= a1_addr;
-    end else if (a2_flushed) begin
-      a2_dead_reg <= 1'b1;
+    end else begin
+      if (a2_flushed) a2_dead_reg <= 1'b1;
+      if (a2_stopped) a2_kill_reg <= 1'b1;
     end
   end
 
@@ -763,7 +767,7 @@ module dvl_agen_elem #(
       .in_room(q_room),
       .in_first(a2_first_reg),
       .in_last(a2_last_reg),
-      .in_kill(a2_kill_reg),
+      .in_kill(a2_kill_reg || a2_stopped),
       .in_dead(a2_dead_reg || a2_flushed),
       .in_age(a2_age_reg),
       .in_tag(a2_tag_reg),

@@ -207,6 +207,14 @@ module dvl_agen_gen #(
     end
   endfunction
 
+  // a fault or cancellation of a load turns its requests past stage 1 dead, so none reads after the pulse
+  function automatic load_stop;
+    input [AGE_W-1:0] age;
+    begin
+      load_stop = STORE == 0 && ((stop_valid && stop_age == age) || (stop2_valid && stop2_age == age));
+    end
+  endfunction
+
   // stage 0: op taken, flat sizes and byte offsets
   reg s0_valid_reg;
   reg s0_stop_reg;
@@ -324,8 +332,7 @@ module dvl_agen_gen #(
   wire [SH_W:0] s1_window_end = {1'b0, s1_shift} + {{SH_W - 6{1'b0}}, s1_slots};
   wire s1_need_two = s1_window_end > HEAD_END && mhead_row_reg != mlast_row_reg;
   wire s1_pop = s1_window_end >= HEAD_END;
-  wire s1_rows_ok = mbuf_count_reg != {MCNT_W{1'b0}}
-      && (!s1_need_two || mbuf_count_reg >= {{MCNT_W - 2{1'b0}}, 2'd2});
+  wire s1_rows_ok = mbuf_count_reg != {MCNT_W{1'b0}} && (!s1_need_two || mbuf_count_reg >= {{MCNT_W - 2{1'b0}}, 2'd2});
 
   // stage 2 handshake
   reg s2_valid_reg;
@@ -388,8 +395,7 @@ module dvl_agen_gen #(
   wire mrsp_drop = mrsp_valid && mdrop_reg != {MCNT_W{1'b0}};
   wire mrsp_keep = mrsp_valid && mdrop_reg == {MCNT_W{1'b0}};
   wire [MCNT_W+1:0] mheld = {2'b00, mbuf_count_reg} + {2'b00, mout_reg} + {2'b00, mdrop_reg};
-  wire mreq_go = mreq_on_reg && s1_valid_reg && !mask_reset && (!mrd_valid_reg || mrd_take)
-      && mheld < MROWS;
+  wire mreq_go = mreq_on_reg && s1_valid_reg && !mask_reset && (!mrd_valid_reg || mrd_take) && mheld < MROWS;
   wire mbuf_pop = s1_go && !s1_end_mode && s1_masked_reg && s1_pop;
 
   always @(posedge clk) begin
@@ -474,13 +480,13 @@ module dvl_agen_gen #(
   wire s3_accept;
   wire s2_flushed = flush_valid && age_younger(s2_age_reg, flush_age);
   wire s2_squash = STORE != 0 && s2_flushed;
-  wire s2_dead = s2_dead_reg || s2_flushed;
+  wire s2_dead = s2_dead_reg || s2_flushed || load_stop(s2_age_reg);
   wire s2_go = s2_valid_reg && s3_accept;
   wire s2_is_end = s2_end_reg || (!s2_any && s2_last_reg);
   wire s2_is_misalign = !s2_end_reg && s2_any && s2_misalign_reg;
   wire s2_emit = s2_is_end || s2_any;
   assign s2_accept = !s2_valid_reg || s2_go;
-  assign s2_abort = s2_go && s2_is_misalign && !s2_last_reg && s1_valid_reg && s1_age_reg == s2_age_reg;
+  assign s2_abort  = s2_go && s2_is_misalign && !s2_last_reg && s1_valid_reg && s1_age_reg == s2_age_reg;
 
   always @(posedge clk) begin
     if (rst) s2_valid_reg <= 1'b0;
@@ -505,7 +511,7 @@ module dvl_agen_gen #(
       s2_window_reg <= s1_window;
       s2_pos_reg <= s1_pos_reg;
       s2_flat_end_reg <= s1_flat_end_reg;
-    end else if (s2_flushed) begin
+    end else if (s2_flushed || load_stop(s2_age_reg)) begin
       s2_dead_reg <= 1'b1;
     end
   end
@@ -550,7 +556,7 @@ module dvl_agen_gen #(
   wire s4_flushed = flush_valid && age_younger(s4_age_reg, flush_age);
   wire s3_squash = STORE != 0 && s3_flushed;
   wire s4_squash = STORE != 0 && s4_flushed;
-  wire s3_dead = s3_dead_reg || s3_flushed;
+  wire s3_dead = s3_dead_reg || s3_flushed || load_stop(s3_age_reg);
   wire s4_wait = s4_masked_reg && s4_kind_reg == `DVL_REQ_LINE && !s4_last_reg;
   wire s3_is_end = s3_kind_reg == `DVL_REQ_END;
   wire s3_fold = s3_valid_reg && s3_is_end && s4_valid_reg && s4_wait;
@@ -589,7 +595,7 @@ module dvl_agen_gen #(
       s4_eew_reg <= s3_eew_reg;
     end else begin
       if (s3_fold) s4_last_reg <= 1'b1;
-      if (s4_flushed) s4_dead_reg <= 1'b1;
+      if (s4_flushed || load_stop(s4_age_reg)) s4_dead_reg <= 1'b1;
     end
   end
 
@@ -629,7 +635,7 @@ module dvl_agen_gen #(
         s3_map_reg   <= s2_map;
         s3_count_reg <= s2_count;
       end
-    end else if (s3_flushed) begin
+    end else if (s3_flushed || load_stop(s3_age_reg)) begin
       s3_dead_reg <= 1'b1;
     end
   end
@@ -639,7 +645,7 @@ module dvl_agen_gen #(
   assign req_tag = s4_tag_reg;
   assign req_kind = s4_kind_reg;
   assign req_last = s4_last_reg;
-  assign req_dead = s4_dead_reg || s4_flushed;
+  assign req_dead = s4_dead_reg || s4_flushed || load_stop(s4_age_reg);
   assign req_vaddr = s4_vaddr_reg;
   assign req_vend = s4_vend_reg;
   assign req_elem = s4_elem_reg;

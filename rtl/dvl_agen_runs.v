@@ -109,6 +109,14 @@ module dvl_agen_runs #(
 
   integer i;
 
+  // a fault or cancellation of a load also stops its queued groups and turns its held request dead
+  function automatic load_stop;
+    input [AGE_W-1:0] age;
+    begin
+      load_stop = STORE == 0 && ((stop_valid && stop_age == age) || (stop2_valid && stop2_age == age));
+    end
+  endfunction
+
   // group queue ahead of the run builder, two entries so the ready path stays registered
   reg [1:0] q_first_reg;
   reg [1:0] q_last_reg;
@@ -145,7 +153,6 @@ module dvl_agen_runs #(
     if (in_valid) begin
       q_first_reg[q_tail_reg] <= in_first;
       q_last_reg[q_tail_reg] <= in_last;
-      q_kill_reg[q_tail_reg] <= in_kill;
       q_age_reg[q_tail_reg*AGE_W+:AGE_W] <= in_age;
       q_tag_reg[q_tail_reg*TAG_W+:TAG_W] <= in_tag;
       q_eew_reg[q_tail_reg*2+:2] <= in_eew;
@@ -161,9 +168,13 @@ module dvl_agen_runs #(
   integer k;
   always @(posedge clk) begin
     for (k = 0; k < 2; k = k + 1) begin
-      if (in_valid && q_tail_reg == k[0]) q_dead_reg[k] <= in_dead;
-      else if (flush_valid && age_younger(q_age_reg[k*AGE_W+:AGE_W], flush_age))
-        q_dead_reg[k] <= 1'b1;
+      if (in_valid && q_tail_reg == k[0]) begin
+        q_dead_reg[k] <= in_dead;
+        q_kill_reg[k] <= in_kill;
+      end else begin
+        if (flush_valid && age_younger(q_age_reg[k*AGE_W+:AGE_W], flush_age)) q_dead_reg[k] <= 1'b1;
+        if (load_stop(q_age_reg[k*AGE_W+:AGE_W])) q_kill_reg[k] <= 1'b1;
+      end
     end
   end
 
@@ -463,7 +474,7 @@ module dvl_agen_runs #(
         c_map_reg   <= close_map;
         c_count_reg <= {{COUNT_W - RIDX_W - 1{1'b0}}, {1'b0, close_top} + 1'b1};
       end
-    end else if (c_flushed) begin
+    end else if (c_flushed || load_stop(c_age_reg)) begin
       c_dead_reg <= 1'b1;
     end
   end
@@ -473,7 +484,7 @@ module dvl_agen_runs #(
   assign req_tag = c_tag_reg;
   assign req_kind = c_kind_reg;
   assign req_last = c_last_reg;
-  assign req_dead = c_dead_reg || c_flushed;
+  assign req_dead = c_dead_reg || c_flushed || load_stop(c_age_reg);
   assign req_vaddr = c_vaddr_reg;
   assign req_vend = c_vend_reg;
   assign req_elem = c_elem_reg;
