@@ -326,8 +326,9 @@ never occurred.
 Every run promises each class it generates, as a load and as a store
 (fault-only-first as a load only), the eight combinations of vm, vta and
 vma, and an OK completion. A run of 200 ops or more also promises vl = 0,
-vstart inside and past vl, reordered and interleaved reads, held R beats
-and B responses, random flushes and SFENCE.VMA. A run of 1,000 ops or more
+vstart inside and past vl, reordered reads, interleaved reads where a line
+takes more than one beat (not with a 512-bit port), held R beats and B
+responses, random flushes and SFENCE.VMA. A run of 1,000 ops or more
 also promises every field count from 2 to 8 of each segment form, every
 whole-register count and every EEW of each form. The fault tests promise a
 trap, and from 200 ops load and store page faults and access faults, an

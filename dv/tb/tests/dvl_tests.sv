@@ -528,7 +528,7 @@ class dvl_test_random_mix extends dvl_test_base;
 
   // kinds every run must produce; field counts, widths, trims, misaligned faults and axi errors need
   // 1,000 ops, and only a variant with a dense error map promises each error kind on reads and writes
-  virtual function void promise(dvl_random_cover coverage);
+  virtual function void promise(dvl_random_cover coverage, dvl_env env);
     string forms[$];
     string segment_forms[$];
     forms = '{"unit", "whole", "mask"};
@@ -573,7 +573,7 @@ class dvl_test_random_mix extends dvl_test_base;
       coverage.promise("start.inside");
       coverage.promise("start.past_vl");
       coverage.promise("axi.r_reordered");
-      coverage.promise("axi.r_interleaved");
+      if (env.cfg.beat_bytes() < 64) coverage.promise("axi.r_interleaved");
       coverage.promise("axi.r_held");
       coverage.promise("axi.b_held");
       coverage.promise("issue.flush");
@@ -617,7 +617,7 @@ class dvl_test_random_mix extends dvl_test_base;
     coverage = new();
     coverage.collect(env);
     foreach (masks[kind]) coverage.add({"mask.", kind}, masks[kind]);
-    promise(coverage);
+    promise(coverage, env);
     coverage.report(env, name);
   endfunction
 endclass
