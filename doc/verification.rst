@@ -334,7 +334,8 @@ whole-register count and every EEW of each form. The fault tests promise a
 trap, and from 200 ops load and store page faults and access faults, an
 attribute table write and, except in ``random_faults_contiguous``, a
 non-idempotent access. From 1,000 ops they also promise a trim, misaligned
-load and store faults, an AXI error response and a segment trap.
+load and store faults, an AXI error response and, except in
+``random_faults_contiguous``, a segment trap.
 ``random_dense`` also promises SLVERR and DECERR on reads and on writes
 (``axi.error`` counts all four) and each of the three kinds of mask. The
 thresholds follow from the counts of 2,000-op runs of ``random_faults`` in
@@ -346,7 +347,8 @@ eight error lines, each SLVERR or DECERR at random, gave no write DECERR in
 
 The random tests allow 500 cycles an op where that is more than the default
 run limit of 400,000 cycles, because 2,000 ops of the server build need
-more (flushes and traps send many ops twice). ``random_faults`` and
+more. Strided and indexed stores of up to 1,024 elements drain one write
+transaction per element there, and flushes and traps send many ops twice. ``random_faults`` and
 ``random_dense`` allow 40 cycles for each byte of eight registers between
 two dispatches or completions (40,960 cycles in the server build) where the
 default of 20,000 is less, because a whole-register load of eight registers

@@ -453,8 +453,8 @@ class dvl_test_random_mix extends dvl_test_base;
   bit error_kinds;
   int masks[string];
 
-  // 2,000 ops of the server build need more than the default run limit, because flushes and traps
-  // send many of them twice, so the limit grows with the op count
+  // 2,000 ops of the server build need more than the default run limit, because scatters drain one
+  // write per element and flushes and traps send many ops twice, so the limit grows with the op count
   function void budget(dvl_env env);
     if (500 * longint'(op_count) > env.knobs.max_cycles) env.knobs.max_cycles = 500 * longint'(op_count);
   endfunction
