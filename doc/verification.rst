@@ -228,7 +228,8 @@ reported but do not fail the target.
      - ``random_faults`` with half of the ops masked, each mask drawn with
        no, 5%, half, 95% or every element active, and SLVERR or DECERR on
        32 lines instead of 8, so that stores meet error responses as often
-       as loads do
+       as loads do. It runs in the edge build only, because 2,000 server
+       ops take several minutes
    * - ``unit_tlb``
      - the TLB alone against an independent Sv39/Sv48 translation model:
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
