@@ -7,6 +7,7 @@ package dvl_tb_pkg;
   `include "ref/dvl_ref_model.sv"
   `include "ref/dvl_pt_builder.sv"
   `include "ref/dvl_scoreboard.sv"
+  `include "ref/dvl_addr_monitor.sv"
   `include "ref/dvl_op_gen.sv"
 
   `include "env/dvl_env.sv"
@@ -17,6 +18,7 @@ package dvl_tb_pkg;
   `include "tests/dvl_tests_perf.sv"
   `include "tests/dvl_tests_mixed.sv"
   `include "tests/dvl_tests_fault.sv"
+  `include "tests/dvl_tests_check.sv"
   `include "tests/dvl_test_list.sv"
 
   // set by the testbench top before the first clock edge

@@ -226,6 +226,22 @@ module dvl_tb_top
   // scoreboard calls of the cycle that just ended
   always @(negedge clk) if (env != null && env.sb != null) env.drain_events(longint'(cycle) - 1);
 
+  // squashed and faulted loads may read until the unit next goes idle
+  reg idle_seen;
+  always @(posedge clk) begin
+    if (rst) idle_seen <= 0;
+    else begin
+      idle_seen <= idle;
+      if (idle && !idle_seen && env != null) begin
+        dvl_event e;
+        e = new();
+        e.kind = EV_IDLE;
+        e.cycle = longint'(cycle);
+        env.post(e);
+      end
+    end
+  end
+
   function automatic void finish_test();
     int errors;
     errors = env.total_errors();
@@ -235,6 +251,7 @@ module dvl_tb_top
              env.writes_served, env.lane_writes, env.resets);
     $display("ERRORS testbench=%0d scoreboard=%0d", env.errors,
              env.sb_errors_before_reset + (env.sb != null ? env.sb.errors : 0));
+    if (env.addr != null && env.addr.errors > 0) $display("ERRORS address=%0d", env.addr.errors);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -365,6 +382,7 @@ module dvl_tb_top
     env.drain_events(64'h7fff_ffff_ffff_ffff);
     env.sb.check_final(env.dut_mem, env.dut_vrf);
     env.ni.check_final();
+    env.addr.check_final();
     test.final_check(env);
     finish_test();
   end

@@ -120,6 +120,11 @@ typedef enum int {
   EV_CPL,
   EV_COMMIT,
   EV_NI_ACCESS,
+  EV_AXI_AW,
+  EV_WALK_RSP,
+  EV_SFENCE,
+  EV_WALK_REQ,
+  EV_IDLE,
   EV_KINDS
 } dvl_event_kind_e;
 
@@ -166,6 +171,8 @@ class dvl_op_item;
 
   // directed flush of this op once the stalled read is seen; it is not dispatched again
   bit flush_on_stall;
+  // with flush_on_stall, the flush also comes once a stale walk is in flight
+  bit flush_on_walk;
 
   // csr step
   bit [3:0] satp_mode;
@@ -175,7 +182,8 @@ class dvl_op_item;
   bit sum;
   bit mxr;
 
-  // sfence step
+  // sfence step, offered once a stale walk is in flight when wait_walk is set
+  bit wait_walk;
   bit rs1_valid;
   u64_t vaddr;
   bit rs2_valid;
@@ -201,6 +209,7 @@ class dvl_op_item;
     other.priv = priv;
     other.sum = sum;
     other.mxr = mxr;
+    other.wait_walk = wait_walk;
     other.rs1_valid = rs1_valid;
     other.vaddr = vaddr;
     other.rs2_valid = rs2_valid;
@@ -441,6 +450,7 @@ class dvl_env;
   dvl_ref_model model;
   dvl_scoreboard sb;
   dvl_ni_checker ni;
+  dvl_addr_monitor addr;
 
   dvl_op_item steps[$];
 
@@ -490,6 +500,10 @@ class dvl_env;
   longint stall_release_cycle = -1;
   longint stall_hit_cycle = -1;
 
+  // cycles in which each fence was first offered and accepted
+  longint sfence_offered[$];
+  longint sfence_accepted[$];
+
   // port traffic for the performance tests
   longint lw_cycle[$];
   int lw_bytes[$];
@@ -526,7 +540,13 @@ class dvl_env;
         EV_FLUSH: $display("trace %0d flush age=%0d", e.cycle, e.age);
         EV_COMMIT: $display("trace %0d commit age=%0d", e.cycle, e.age);
         EV_CPL: $display("trace %0d complete %s", e.cycle, e.cpl.sprint());
-        EV_AXI_READ: $display("trace %0d ar line=%h id=%0d", e.cycle, e.pa, e.id);
+        EV_AXI_READ: $display("trace %0d ar addr=%h id=%0d", e.cycle, e.pa, e.id);
+        EV_AXI_AW: $display("trace %0d aw addr=%h len=%0d", e.cycle, e.pa, e.len);
+        EV_WALK_REQ: $display("trace %0d walk slot=%0d vpn=%h", e.cycle, e.id, e.pa);
+        EV_WALK_RSP: $display("trace %0d walk done slot=%0d status=%0d pte=%h level=%0d", e.cycle, e.id, e.size,
+                              e.data, e.len);
+        EV_SFENCE: $display("trace %0d sfence rs1=%0d vaddr=%h rs2=%0d asid=%h", e.cycle, e.write, e.pa, e.be[0],
+                            e.id);
         default: ;
       endcase
     end
@@ -537,9 +557,13 @@ class dvl_env;
       EV_DISPATCH: begin
         sb.on_dispatch(e.op);
         ni.on_dispatch(e.op, sb.ops[$].fx);
+        addr.on_dispatch(e.op, sb.ops[$].fx);
       end
       EV_LANE_WRITE: sb.on_lane_write(e.preg, e.row, e.lane, e.data, e.be, e.cycle);
-      EV_AXI_READ: sb.on_axi_read(e.pa, e.id, e.cycle);
+      EV_AXI_READ: begin
+        sb.on_axi_read(e.pa, e.id, e.cycle);
+        addr.on_read(e.pa, e.len, e.size, e.cache, e.cycle);
+      end
       EV_AXI_WRITE: sb.on_axi_write(e.pa, e.data[7:0], e.cycle);
       EV_AXI_READ_DONE: begin
         sb.on_axi_read_done(e.id, e.cycle);
@@ -548,13 +572,23 @@ class dvl_env;
       EV_FLUSH: begin
         sb.on_flush(e.age, e.cycle);
         ni.on_flush(e.age);
+        addr.on_flush(e.age);
       end
-      EV_CPL: sb.on_cpl(e.cpl, e.cycle);
+      EV_CPL: begin
+        sb.on_cpl(e.cpl, e.cycle);
+        addr.on_cpl(e.cpl, e.cycle);
+      end
       EV_COMMIT: begin
         sb.on_commit(e.age, e.cycle);
         ni.on_commit(e.age);
+        addr.on_commit(e.age);
       end
       EV_NI_ACCESS: ni.on_access(e);
+      EV_AXI_AW: addr.on_write(e.pa, e.len, e.size, e.cache, e.cycle);
+      EV_WALK_REQ: addr.on_walk_request(e.id, e.pa, 16'(e.data));
+      EV_WALK_RSP: addr.on_walk_response(e.id, 2'(e.size), e.data, e.len);
+      EV_SFENCE: addr.on_sfence(e.write, e.pa, e.be[0], 16'(e.id));
+      EV_IDLE: addr.on_idle();
       default: ;
     endcase
   endfunction
@@ -614,10 +648,12 @@ class dvl_env;
     sb = new(cfg, model, model_mem, model_vrf);
     sb.attach_dut_vrf(dut_vrf);
     ni = new(cfg);
+    addr = new(cfg, xcfg, model);
   endfunction
 
   function int total_errors();
-    return errors + sb_errors_before_reset + (sb != null ? sb.errors : 0) + (ni != null ? ni.errors : 0);
+    return errors + sb_errors_before_reset + (sb != null ? sb.errors : 0) + (ni != null ? ni.errors : 0) +
+        (addr != null ? addr.errors : 0);
   endfunction
 
   // a reset abandons every op in flight, so checking restarts from the design's state
@@ -625,6 +661,7 @@ class dvl_env;
     drain_events(64'h7fff_ffff_ffff_ffff);
     if (sb != null) sb_errors_before_reset += sb.errors;
     if (ni != null) sb_errors_before_reset += ni.errors;
+    if (addr != null) sb_errors_before_reset += addr.errors;
     steps.delete();
     start_model();
   endfunction

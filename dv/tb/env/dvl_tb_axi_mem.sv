@@ -109,6 +109,20 @@ module dvl_tb_axi_mem
     env.post(e);
   endfunction
 
+  function automatic void post_address(dvl_event_kind_e kind, u64_t addr, int len, int size, bit [3:0] cache,
+                                       int id);
+    dvl_event e;
+    e = new();
+    e.kind = kind;
+    e.cycle = longint'(cycle);
+    e.pa = addr;
+    e.len = len;
+    e.size = size;
+    e.cache = cache;
+    e.id = id;
+    env.post(e);
+  endfunction
+
   // accesses to regions the attribute table marks non-idempotent go to the device-order check
   function automatic void log_device(u64_t addr, int len, int size, bit [3:0] cache, int id, bit write);
     dvl_event e;
@@ -184,7 +198,7 @@ module dvl_tb_axi_mem
     log_device(b.addr, b.len, b.size, m_axi_arcache, b.id, 0);
     reads.push_back(b);
     env.reads_served++;
-    post(EV_AXI_READ, b.addr & ~u64_t'(63), b.id, 8'd0);
+    post_address(EV_AXI_READ, b.addr, b.len, b.size, m_axi_arcache, b.id);
   endfunction
 
   function automatic bit beat_ready(dvl_rd_burst b);
@@ -310,6 +324,7 @@ module dvl_tb_axi_mem
       aw_len.push_back(int'(m_axi_awlen));
       aw_size.push_back(int'(m_axi_awsize));
       log_device(u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0, 1);
+      post_address(EV_AXI_AW, u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0);
       if (m_axi_awburst != 2'b01)
         env.fail($sformatf("cycle %0d: write burst type %0d at %h", cycle, m_axi_awburst, m_axi_awaddr));
     end

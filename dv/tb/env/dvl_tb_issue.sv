@@ -95,6 +95,7 @@ module dvl_tb_issue
   bit [31:0] apb_expect;
   bit in_reset;
   int state;
+  longint fence_wait_since = -1;
 
   bit [AGE_W-1:0] next_age;
   bit [AGE_W-1:0] last_retired_age;
@@ -159,6 +160,7 @@ module dvl_tb_issue
     apb_sel_q = 0;
     apb_enable_q = 0;
     state = RUN;
+    fence_wait_since = -1;
     for (int n = 0; n < 8; n++) begin
       env.xcfg.attr_en[n] = 0;
       env.xcfg.attr_ni[n] = 0;
@@ -564,6 +566,7 @@ module dvl_tb_issue
   endfunction
 
   function automatic void present_sfence(bit rs1_valid, u64_t vaddr, bit rs2_valid, bit [15:0] asid);
+    env.sfence_offered.push_back(longint'(cycle) + 1);
     sfence_q = 1;
     s_sfence_rs1_valid <= rs1_valid;
     s_sfence_vaddr <= vaddr;
@@ -631,6 +634,10 @@ module dvl_tb_issue
     state = APB_SETUP;
   endfunction
 
+  function automatic bit stale_walk_open();
+    return dvl_walk_ctl::current != null && dvl_walk_ctl::current.stale_open.size() > 0;
+  endfunction
+
   // program steps other than ops wait for an empty, idle unit
   function automatic void dispatch();
     dvl_op_item item;
@@ -647,6 +654,13 @@ module dvl_tb_issue
     if (flights.size() != 0 || in_reset) return;
     if (!idle && !(item.kind == ITEM_SFENCE || (item.kind == ITEM_ACTION && item.action.busy_ok)))
       return;
+
+    // a fence aimed at a stale walk waits for it, for a bounded time
+    if (item.kind == ITEM_SFENCE && item.wait_walk && !stale_walk_open()) begin
+      if (fence_wait_since < 0) fence_wait_since = longint'(cycle);
+      if (longint'(cycle) < fence_wait_since + 400) return;
+    end
+    fence_wait_since = -1;
     void'(env.steps.pop_front());
     case (item.kind)
       ITEM_CSR: begin
@@ -686,8 +700,18 @@ module dvl_tb_issue
     if (uop_valid_q && s_uop_ready) accept();
     if (m_cpl_valid && cpl_ready_q) complete();
     if (sfence_q && s_sfence_ready) begin
+      dvl_event e;
+      e = new();
+      e.kind = EV_SFENCE;
+      e.cycle = longint'(cycle);
+      e.write = s_sfence_rs1_valid;
+      e.pa = s_sfence_vaddr;
+      e.be = {7'd0, s_sfence_rs2_valid};
+      e.id = int'(s_sfence_asid);
+      env.post(e);
       sfence_q = 0;
       env.sfences++;
+      env.sfence_accepted.push_back(longint'(cycle));
       state = RUN;
     end
     if (state == APB_SETUP || state == APB_ACCESS) apb_step();
@@ -705,7 +729,8 @@ module dvl_tb_issue
     end else begin
       foreach (flights[i]) begin
         if (!flushing && flights[i].item.flush_on_stall &&
-            (env.stall_hit || longint'(cycle) > flights[i].dispatch_cycle + 2000)) begin
+            (env.stall_hit || longint'(cycle) > flights[i].dispatch_cycle + 2000 ||
+             (flights[i].item.flush_on_walk && stale_walk_open()))) begin
           withdraw();
           do_flush(flights[i].op.age[AGE_W-1:0] - 1);
           flushing = 1;

@@ -49,6 +49,21 @@ module dvl_tb_ptw
     env.walks_outstanding = 0;
   endfunction
 
+  // a response is seen by the unit in the cycle after it is chosen
+  function automatic void post_walk(dvl_event_kind_e kind, longint at, int slot, u64_t vpn, bit [1:0] status,
+                                    u64_t data, int level);
+    dvl_event e;
+    e = new();
+    e.kind = kind;
+    e.cycle = at;
+    e.id = slot;
+    e.pa = vpn;
+    e.size = int'(status);
+    e.data = data;
+    e.len = level;
+    env.post(e);
+  endfunction
+
   // a pte read fails when its beat carries an axi error in the shared error map
   function automatic bit pte_read_fails(u64_t pa);
     u64_t beat_pa;
@@ -122,6 +137,8 @@ module dvl_tb_ptw
                                  cycle, m_ptw_req_id));
           if (int'(m_ptw_req_id) >= NWALK)
             env.fail($sformatf("cycle %0d: walk request on slot %0d of %0d", cycle, m_ptw_req_id, NWALK));
+          post_walk(EV_WALK_REQ, longint'(cycle), int'(m_ptw_req_id), u64_t'(m_ptw_req_vpn), 2'd0,
+                    u64_t'(env.xcfg.asid), 0);
           walk_id.push_back(int'(m_ptw_req_id));
           walk_vpn.push_back(u64_t'(m_ptw_req_vpn));
           walk_stale.push_back(0);
@@ -134,6 +151,7 @@ module dvl_tb_ptw
             ctl.stale_pte.delete(u64_t'(m_ptw_req_vpn));
             ctl.stale_level.delete(u64_t'(m_ptw_req_vpn));
             ctl.stale_open[u64_t'(m_ptw_req_vpn)] = 1;
+            ctl.stale_requested[u64_t'(m_ptw_req_vpn)] = longint'(cycle);
             walk_due.push_back(longint'(cycle) + longint'(ctl.stale_latency));
           end else if (ctl != null && ctl.latency.exists(u64_t'(m_ptw_req_vpn)))
             walk_due.push_back(longint'(cycle) + longint'(ctl.latency[u64_t'(m_ptw_req_vpn)]));
@@ -166,9 +184,14 @@ module dvl_tb_ptw
             status = 2'd0;
             pte = walk_stale_pte[pick];
             level = walk_stale_level[pick];
-            if (ctl != null) ctl.stale_open.delete(walk_vpn[pick]);
+            if (ctl != null) begin
+              ctl.stale_open.delete(walk_vpn[pick]);
+              ctl.stale_answered[walk_vpn[pick]] = longint'(cycle) + 1;
+            end
           end
           rsp_valid_q = 1;
+          post_walk(EV_WALK_RSP, longint'(cycle) + 1, walk_id[pick], walk_vpn[pick], status,
+                    status == 2'd0 ? pte : 64'd0, level);
           m_ptw_rsp_id <= WALK_ID_W'(walk_id[pick]);
           m_ptw_rsp_status <= status;
           m_ptw_rsp_pte <= status == 2'd0 ? pte : 64'd0;

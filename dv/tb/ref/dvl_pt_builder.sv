@@ -115,6 +115,9 @@ class dvl_walk_ctl;
   int stale_level[u64_t];
   int stale_latency = 2600;
   bit stale_open[u64_t];
+  // cycle of the stale walk's request handshake, and the cycle its response is seen by the unit
+  longint stale_requested[u64_t];
+  longint stale_answered[u64_t];
 
   // walk requests and responses seen per page, by cycle
   int requests[u64_t];

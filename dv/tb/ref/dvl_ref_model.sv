@@ -24,6 +24,19 @@ class dvl_ref_effects;
   // non-idempotent accesses in device order, the failing one included
   dvl_ni_access_t ni[$];
 
+  // lines a load may read: physical lines of every active element whose page translates without a
+  // fault (the elements above a fault included, because reads may be speculative), and the virtual
+  // lines of every active element, for translations the tlb may still hold
+  bit read_lines[u64_t];
+  bit read_vlines[u64_t];
+  bit translated;
+
+  // write transactions of a store in port order, the failing one included
+  u64_t txn_addr[$];
+  int txn_len[$];
+  int txn_size[$];
+  bit txn_ni[$];
+
   // undo log, in write order
   u64_t undo_pa[$];
   bit undo_had[$];
@@ -386,6 +399,33 @@ class dvl_ref_model;
     fx.ni.push_back(access);
   endfunction
 
+  // physical and virtual lines of every active element of a load, faults or not
+  protected function void note_read_lines();
+    u64_t va;
+    u64_t pa;
+    bit [2:0] attr;
+    fx.translated = !(xcfg.satp_mode == `DVL_SATP_BARE || xcfg.priv == `DVL_PRIV_M);
+    for (int element = op.vstart; element < evl; element++) begin
+      if (!active(element)) continue;
+      for (int field = 0; field < nseg; field++)
+      for (int side = 0; side < 2; side++) begin
+        va = field_va(element, field) + u64_t'(side * (eew - 1));
+        if (fx.translated && canonical(va)) fx.read_vlines[va&64'hffff_ffff_ffc0] = 1;
+        if (translate(va, pa) != FAULT_NONE) continue;
+        attr = attributes(pa);
+        if (attr[1] || attr[0]) continue;
+        fx.read_lines[pa&~64'h3f] = 1;
+      end
+    end
+  endfunction
+
+  protected function void note_txn(u64_t addr, int len, int size, bit ni);
+    fx.txn_addr.push_back(addr);
+    fx.txn_len.push_back(len);
+    fx.txn_size.push_back(size);
+    fx.txn_ni.push_back(ni);
+  endfunction
+
   // execution
 
   function dvl_cpl execute(dvl_uop op, dvl_mem mem, dvl_vrf vrf);
@@ -466,6 +506,7 @@ class dvl_ref_model;
       for (int b = 0; b < bytes; b++)
       staged[field_key(field, element, b)] = 8'hff;
 
+    note_read_lines();
     foreach (staged[key]) write_reg(key, staged[key]);
 
     if (fault != FAULT_NONE) begin
@@ -558,7 +599,13 @@ class dvl_ref_model;
 
         // beats of the burst
         fails = 0;
-        if (txn_ni) note_ni(pieces[first].pa, 1);
+        if (txn_ni) begin
+          note_ni(pieces[first].pa, 1);
+          note_txn(pieces[first].pa, 0, $clog2(eew), 1);
+        end else begin
+          note_txn(line_low, int'((line_high + 64 - line_low) / u64_t'(cfg.beat_bytes())) - 1,
+                   $clog2(cfg.beat_bytes()), 0);
+        end
         if (txn_ni) begin
           fails = beat_fails(pieces[first].pa & ~u64_t'(cfg.beat_bytes() - 1));
         end else begin

@@ -39,6 +39,9 @@ class dvl_scoreboard;
 
   // completed ops, not squashed afterwards, whose expected completion is a trap or a trim
   int expected_faults;
+
+  // retired ops whose expected completion is a trap or a trim, in program order
+  dvl_sb_op faulted[$];
   int max_messages = 200;
 
   // ops not yet retired, in program order
@@ -121,8 +124,10 @@ class dvl_scoreboard;
 
   protected function void retire_front();
     while (ops.size() > 0 && ops[0].completed && ops[0].committed &&
-           (ops[0].op.store || ops[0].resolved))
+           (ops[0].op.store || ops[0].resolved)) begin
+      if (ops[0].expected.status != `DVL_CPL_OK) faulted.push_back(ops[0]);
       void'(ops.pop_front());
+    end
   endfunction
 
   protected function string key_text(int key);
@@ -481,6 +486,7 @@ class dvl_scoreboard;
   function void check_final(dvl_mem dut_mem, dvl_vrf dut_vrf);
     int bad;
     while (unresolved.size() > 0) resolve(unresolved.pop_front());
+    retire_front();
     foreach (ops[n])
     if (!ops[n].completed) error($sformatf("op never completed: %s", ops[n].op.sprint()));
     if (pending_writes.size() > 0)

@@ -169,6 +169,13 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.no_segment = name == "flush_unsegmented";
       test = t;
     end
+    "seg_boundary", "whole_mask_boundary", "seg_straddle_second": begin
+      dvl_test_check_fault t = new();
+      if (name == "whole_mask_boundary") t.set = CHECK_WHOLE_MASK;
+      else if (name == "seg_straddle_second") t.set = CHECK_STRADDLE;
+      else t.set = CHECK_SEGMENT;
+      test = t;
+    end
     "drain_decerr": begin
       dvl_test_drain_decerr t = new();
       test = t;

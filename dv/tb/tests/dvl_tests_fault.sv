@@ -157,6 +157,46 @@ class dvl_test_window_base extends dvl_test_base;
   virtual function void act(dvl_env env, int step);
   endfunction
 
+  // ops planned to fault at k, told apart by their base address
+  u64_t exact_base[$];
+  int exact_k[$];
+
+  function void plan_fault(dvl_uop op, int k);
+    exact_base.push_back(op.rs1);
+    exact_k.push_back(k);
+  endfunction
+
+  // each planned op retires once with its fault (or trim) at k and no other op retires with a
+  // fault; squashed copies that were dispatched again do not count
+  function void check_exact(dvl_env env);
+    int seen[$];
+    int index;
+    int at;
+    dvl_cpl want;
+    foreach (exact_base[n]) seen.push_back(0);
+    foreach (env.sb.faulted[f]) begin
+      index = -1;
+      foreach (exact_base[n]) if (index < 0 && env.sb.faulted[f].op.rs1 == exact_base[n]) index = n;
+      if (index < 0) begin
+        env.fail($sformatf("%s: an op not planned to fault retired with a fault: %s", name,
+                           env.sb.faulted[f].op.sprint()));
+        continue;
+      end
+      seen[index]++;
+      want = env.sb.faulted[f].expected;
+      at = want.status == `DVL_CPL_TRIM ? want.vl : want.vstart;
+      if (at != exact_k[index])
+        env.fail($sformatf("%s: the model puts the fault of planned op %0d at %0d, planned at %0d: %s", name,
+                           index, at, exact_k[index], env.sb.faulted[f].op.sprint()));
+    end
+    foreach (seen[n])
+    if (seen[n] != 1)
+      env.fail($sformatf("%s: planned op %0d (base %h) retired %0d times with a fault, once planned", name, n,
+                         exact_base[n], seen[n]));
+    $display("%s: %0d planned faults, %0d ops retired with a fault", name, exact_base.size(),
+             env.sb.faulted.size());
+  endfunction
+
   // the model must expect exactly the planned faults, so a misplaced fault cannot pass unseen
   function void check_planned(dvl_env env);
     if (env.sb.expected_faults != planned_faults)
@@ -429,11 +469,16 @@ class dvl_test_corner_base extends dvl_test_window_base;
   endfunction
 endclass
 
-// sfence.vma of every form accepted while a walk for the fenced page is outstanding
+// sfence.vma of every form offered while a stale walk for the fenced page is outstanding
 class dvl_test_sfence_walk extends dvl_test_corner_base;
   dvl_walk_ctl ctl;
   u64_t pages[$];
-  bit during[$];
+  int first_fence;
+
+  function void add_aimed_sfence(dvl_env env, bit rs1_valid, u64_t vaddr, bit rs2_valid, bit [15:0] asid);
+    add_sfence(env, rs1_valid, vaddr, rs2_valid, asid);
+    env.steps[$].wait_walk = 1;
+  endfunction
 
   virtual function void configure(dvl_env env);
     u64_t window;
@@ -443,6 +488,7 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
     start(env);
     ctl = new();
     dvl_walk_ctl::current = ctl;
+    first_fence = env.sfence_offered.size();
     for (int round = 0; round < 12; round++) begin
       window = new_window();
       map_range(env, window, window + 64'h3fff);
@@ -450,21 +496,23 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
       old_pa = next_pa;
       next_pa += 64'h1000;
       pages.push_back(va >> 12);
-      during.push_back(0);
 
       // the walk in flight read the entry before software pointed it at the new page
       add_drain(env);
       ctl.stale_pte[va>>12] = ((old_pa >> 12) << 10) | u64_t'(FLAGS_RW);
       ctl.stale_level[va>>12] = 0;
 
-      // from round 8 the stale walk is the next-page walk of a load that completes
-      if (round < 8) add_doomed_load(env, va + u64_t'(64 * env.rng.range(0, 60)));
-      else env.add(item_of(line_load(env, window + u64_t'(64 * env.rng.range(0, 60)), 64)));
+      // the doomed load is flushed as soon as its walk is out, and the fence follows at once; from
+      // round 8 the stale walk is the next-page walk of a load that completes
+      if (round < 8) begin
+        add_doomed_load(env, va + u64_t'(64 * env.rng.range(0, 60)));
+        env.steps[$].flush_on_walk = 1;
+      end else env.add(item_of(line_load(env, window + u64_t'(64 * env.rng.range(0, 60)), 64)));
       case (round % 4)
-        0: add_sfence(env, 1, va + u64_t'(env.rng.range(0, 4095)), 0, 0);
-        1: add_sfence(env, 0, 0, 1, env.xcfg.asid);
-        2: add_sfence(env, 0, 0, 0, 0);
-        default: add_sfence(env, 1, va, 1, env.xcfg.asid);
+        0: add_aimed_sfence(env, 1, va + u64_t'(env.rng.range(0, 4095)), 0, 0);
+        1: add_aimed_sfence(env, 0, 0, 1, env.xcfg.asid);
+        2: add_aimed_sfence(env, 0, 0, 0, 0);
+        default: add_aimed_sfence(env, 1, va, 1, env.xcfg.asid);
       endcase
       add_action(env, round, 1);
       env.add(item_of(line_load(env, va, 256)));
@@ -474,19 +522,44 @@ class dvl_test_sfence_walk extends dvl_test_corner_base;
     end
   endfunction
 
+  // a stale leaf that no walk took before the fence would model a table read after the change
   virtual function void act(dvl_env env, int step);
-    during[step] = ctl.stale_open.exists(pages[step]);
+    ctl.stale_pte.delete(pages[step]);
+    ctl.stale_level.delete(pages[step]);
   endfunction
 
-  // the unit may hold a fence until its walks end, and then the stale leaf is installed before the
-  // fence, so a round counts toward the fence-during-walk case only when the walk was still out
+  function bit inside_walk(u64_t page, longint at);
+    if (!ctl.stale_requested.exists(page)) return 0;
+    if (!ctl.stale_answered.exists(page)) return at > ctl.stale_requested[page];
+    return at > ctl.stale_requested[page] && at < ctl.stale_answered[page];
+  endfunction
+
+  // every round with a doomed load must offer its fence inside the stale walk; the unit may hold
+  // the fence until the walk ends, so acceptance inside the walk is counted and not required
   virtual function void final_check(dvl_env env);
-    int count;
-    count = 0;
-    foreach (during[n]) if (during[n]) count++;
-    $display("sfence_walk: %0d of %0d fences accepted while the stale walk was outstanding", count,
-             during.size());
-    if (count == 0) env.fail("sfence_walk: no fence was accepted while a stale walk was outstanding");
+    int offered;
+    int accepted;
+    bit offered_inside;
+    offered = 0;
+    accepted = 0;
+    if (env.sfence_offered.size() != first_fence + pages.size() ||
+        env.sfence_accepted.size() != first_fence + pages.size())
+      env.fail($sformatf("sfence_walk: %0d fences offered and %0d accepted, %0d expected",
+                         env.sfence_offered.size() - first_fence, env.sfence_accepted.size() - first_fence,
+                         pages.size()));
+    foreach (pages[n]) begin
+      if (first_fence + n >= env.sfence_offered.size() || first_fence + n >= env.sfence_accepted.size()) break;
+      offered_inside = inside_walk(pages[n], env.sfence_offered[first_fence+n]);
+      if (offered_inside) offered++;
+      if (inside_walk(pages[n], env.sfence_accepted[first_fence+n])) accepted++;
+      if (n < 8 && !offered_inside)
+        env.fail($sformatf("sfence_walk: round %0d fence offered at cycle %0d outside the stale walk of page %h (%s)",
+                           n, env.sfence_offered[first_fence+n], pages[n] << 12,
+                           ctl.stale_requested.exists(pages[n]) ?
+                               $sformatf("requested at %0d", ctl.stale_requested[pages[n]]) : "never requested"));
+    end
+    $display("sfence_walk: %0d of %0d fences offered and %0d accepted while the stale walk was outstanding",
+             offered, pages.size(), accepted);
     foreach (pages[n]) begin
       if (!ctl.requests.exists(pages[n]) || ctl.requests[pages[n]] < 2)
         env.fail($sformatf("sfence_walk: round %0d page %h was not walked again after the fence", n,
@@ -651,7 +724,7 @@ class dvl_test_walk_order extends dvl_test_corner_base;
       op.vl = vlmax;
       if (!op.store && round % 2 == 1) op.umop = 5'b10000;
       env.add(item_of(op));
-      planned_faults++;
+      plan_fault(op, below);
     end
   endfunction
 
@@ -666,7 +739,7 @@ class dvl_test_walk_order extends dvl_test_corner_base;
              reversed, first_pages.size(), ctl.most_outstanding);
     if (ctl.most_outstanding > 1 && reversed == 0)
       env.fail("walk_order: no round had the later page's walk answered first");
-    check_planned(env);
+    check_exact(env);
   endfunction
 endclass
 
