@@ -66,6 +66,41 @@ where the leaf PPN lies beyond PA_W. The scoreboard (``dv/tb/ref/dvl_scoreboard.
   handshake);
 * at the end of the test, the whole memory image and register file.
 
+The address monitor (``dv/tb/ref/dvl_addr_monitor.sv``) checks every AR and
+AW handshake against the reference model, so a wrong address or a stale
+translation is caught even where the two pages hold the same bytes.
+
+* For each load, the model lists at dispatch the physical line of every byte
+  of every active element whose page translates without a fault and lies in
+  neither a no-load nor a non-idempotent region. Elements above a fault or a
+  trim point are listed as well, because such reads may be speculative. A
+  line read (``ARCACHE`` 0011) must be one whole-line burst at a line address,
+  and its line must be listed by a load in flight. A load that completes OK
+  leaves the set at its completion. A load that traps or is trimmed, and a
+  squashed load, leave it at the next cycle in which ``idle`` is high,
+  because their requests may still drain until then. Element reads
+  (``ARCACHE`` 0000) are matched to their op by the non-idempotent check.
+* A line that no listed translation reaches is still accepted when a
+  translation the TLB may hold maps a listed virtual line of a load in flight
+  to it. These translations are taken from the walker port. A response is
+  kept when its walk was requested after the last accepted fence, tagged
+  with the ASID at the request, and removed by every later fence that matches
+  it under the rules of the fence table. A removed translation stays usable
+  for the loads accepted before that fence. The leaf must pass the load
+  permission checks, and the line must lie in neither a no-load nor a
+  non-idempotent region. The monitor counts these reads as ``stale_reads``.
+* For each store, the model lists its write transactions in order (AWADDR,
+  AWLEN, AWSIZE and whether it is a non-idempotent element), up to and
+  including the one that fails. Each AW must be the next transaction of the
+  oldest store that has transactions left, after that store's commit, with
+  ``AWCACHE`` 0011 for lines and 0000 for elements. A store must issue all
+  of its transactions before it completes, and a squashed store none.
+
+A walk requested in the cycle a fence is accepted counts as outstanding at the
+fence. Attribute table writes are not tracked as TLB flushes, because the
+attributes of a line are checked against the table as it stands. The monitor
+takes the walker model's answers as correct.
+
 ``dv/checkers/dvl_port_checker.sv`` checks the top-level ports: handshake
 stability on every channel, quiet ports during reset, one write transaction
 outstanding, no read of a line already outstanding, and CSR changes only
@@ -131,14 +166,18 @@ reported but do not fail the target.
        ``fault_unit`` also runs misaligned bases into a line whose first
        beat returns DECERR
    * - ``sfence_walk``
-     - SFENCE.VMA by address, by ASID, by both and global, accepted while
+     - SFENCE.VMA by address, by ASID, by both and global, offered while
        a walk with a stale leaf is in flight, either for a flushed load or
-       for the next page of a load that completed. The next loads and a
-       store to the page must use the new page, which holds different data,
-       and the page must be walked again. Where the unit holds the fence
-       until the walk ends, the stale leaf is installed first and the fence
-       must drop it. The test fails if no fence at all was accepted during
-       a walk
+       for the next page of a load that completed. The load is flushed as
+       soon as the walker takes its stale walk, and the fence is held back
+       until the walker holds a stale walk (at most 400 cycles). The next
+       loads and a store to the page must use the new page, which holds
+       different data, and the page must be walked again. Where the unit
+       holds the fence until the walk ends, the stale leaf is installed first
+       and the fence must drop it. In each of the eight rounds with a
+       flushed load the fence must be offered between the request and the
+       response of the stale walk, and the test prints how many fences were
+       also accepted inside it
    * - ``asid_switch``
      - a load flushed with its walk outstanding, then an ASID switch and a
        Sv39 to Sv48 switch while ``idle`` is high, each followed by loads of
@@ -151,7 +190,10 @@ reported but do not fail the target.
    * - ``walk_order``
      - unit-stride loads (plain and fault-only-first) and stores across two
        missing pages, the second of which faults and whose walk answers
-       first
+       first. Each of the 16 ops must retire exactly once with the model
+       expecting its trap or trim at the first element of the faulting page,
+       and no other retired op may fault. Squashed copies that were
+       dispatched again are not counted
    * - ``alias``
      - stores and younger loads that meet through two virtual pages mapped
        to one physical page, with slow commit and write responses
@@ -195,6 +237,25 @@ reported but do not fail the target.
        there checks that a store writes the first part and then traps
    * - ``whole_mask_fault``
      - whole-register and mask loads and stores with the same faults
+   * - ``seg_boundary``
+     - a page fault, walker access fault, SLVERR or DECERR, in turn, on
+       segment k of unit-stride, strided and indexed (ordered and unordered)
+       segment loads and stores with 2 to 8 fields, for every k among the
+       first, the last and each lane-word, row and register boundary
+       element. The lower segments are active, cut off by vstart or masked
+       at random. A store's AXI error hits a line that segment k starts, so
+       its failing transaction starts at k. Every op must retire exactly
+       once with the model expecting its trap at k, and no other op may
+       fault
+   * - ``whole_mask_boundary``
+     - the same for whole-register loads and stores of 1, 2, 4 and 8
+       registers and for mask loads and stores
+   * - ``seg_straddle_second``
+     - segments of every form and field count whose field f > 0 is the first
+       on the next page, which page faults, has a walker access fault, or
+       returns SLVERR or DECERR on its first beat, loads and stores. A store
+       with the AXI error writes the part on the first page and traps at the
+       segment. Each op must retire with its trap at that segment
    * - ``ff_resume``, ``ff_resume_seg``
      - fault-only-first loads trimmed at k > 0 and trapping at k = 0, also
        from vstart = k, and ops of every class that trap at k and then run
@@ -256,9 +317,51 @@ the unit testbenches.
 
 The reference model reads the AXI error map when an op is dispatched, and
 the memory when a read or write is accepted, so tests change the map only
-while no live op still has to read or write the beats concerned. A stale translation is
-caught by its data, because the old and the new page hold different bytes.
-AR and AW addresses are not compared with the model's translations.
+while no live op still has to read or write the beats concerned.
+
+Required directed tests
+-----------------------
+
+The directed tests that the requirements name are run by these tests, in both
+shipped builds, each against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requirement
+     - tests
+   * - faults on the first, the last and each lane-boundary element of
+       every class without segments
+     - ``fault_unit``, ``fault_stride``, ``fault_index``, ``us_fault``,
+       ``elem_fault``
+   * - the same for every segment form with 2 to 8 fields (unit-stride,
+       strided, indexed)
+     - ``seg_boundary`` (every boundary, faults checked to land at k) and
+       ``seg_fault`` (one boundary for each form, field count and direction)
+   * - the same for whole-register and mask ops
+     - ``whole_mask_boundary`` and ``whole_mask_fault``
+   * - a segment that straddles a page whose second page faults, loads and
+       stores
+     - ``seg_straddle_second`` and ``seg_straddle``
+   * - the page-straddling store segment with an AXI error on its second
+       part
+     - ``seg_straddle_second`` (a third of its ops) and ``seg_straddle``
+   * - fault-only-first trimming on a page fault, an access fault and an AXI
+       error, and vstart resume
+     - ``ff_resume``, ``ff_resume_seg`` and, against QEMU, ``cases``
+   * - a non-idempotent strided load whose first element misses the TLB
+     - ``ni_order``
+   * - a non-idempotent indexed load with repeated indices
+     - ``ni_order``
+   * - a non-idempotent load with SLVERR on a middle element, device order
+       checked
+     - ``ni_order`` (loads and stores), ``ni_store`` (stores)
+
+``seg_fault``, ``seg_straddle``, ``whole_mask_fault`` and ``ff_resume`` compare
+every result with the model but do not check that the fault they place is
+the one the model expects, and ``seg_fault`` chooses one boundary element at
+random where ``seg_boundary`` takes each of them. The device order of the
+non-idempotent tests is checked as described under `Testbench`_.
 
 Performance
 -----------
@@ -514,18 +617,6 @@ there.
 
 Not yet covered
 ---------------
-
-The shipped builds run every test, and ``make test`` also runs the
-performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
-``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
-``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
-the unit testbenches.
-
-The reference model reads the AXI error map when an op is dispatched, and
-the memory when a read or write is accepted, so tests change the map only
-while no live op still has to read or write the beats concerned. A stale translation is
-caught by its data, because the old and the new page hold different bytes.
-AR and AW addresses are not compared with the model's translations.
 
 The runs listed in ``dv/tests/known_issues.txt`` fail on the design: masked
 unit-stride segment loads and stores, store segments that straddle a line
