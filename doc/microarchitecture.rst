@@ -449,19 +449,30 @@ The fault point of an op is taken from the first item that faults:
      - ``elem`` plus the first valid entry (``elem`` for MISALIGN)
      - offset of that entry (``ofs`` for MISALIGN)
    * - error beat, byte map
-     - first active element with a byte in the beat
+     - first active element with a byte at or above ``wb_err_ofs``
      - its first byte
-   * - error beat, element map
-     - ``elem`` plus the first entry of the beat whose offset is at or above
-       ``wb_err_ofs``
+   * - error beat, element map, ``wb_err_single`` = 0
+     - ``elem`` plus the first entry of the beat
      - offset of that entry
+   * - error beat, element map, ``wb_err_single`` = 1
+     - ``elem`` plus the entry of the beat whose offset equals ``wb_err_ofs``
+     - ``wb_err_ofs``
 
-An element-map error item still writes the entries of its beat that come
-before the fault entry. For a line read ``wb_err_ofs`` is the beat start, so
-there are none, and for a single-element read they are elements that were
-read before the failing one. Once an op has faulted, its later items are
-drained without writes, the masked-off elements below k are filled when vma
-= 1, and the tail is left alone.
+An error item still writes the elements of its beat that come before the
+fault element. For a line read ``wb_err_ofs`` is the beat start, so there are
+none. For a single-element read they are the elements read before the failing
+one. A byte map is read in ascending offset, so they lie below
+``wb_err_ofs``. An element map is read in entry order, and with a negative
+stride or an index they can lie anywhere in the beat, so the fault entry is
+found by an exact offset match. The match is unique because a non-idempotent
+slot never holds two entries at one offset. Note that ``wb_err_single`` is
+tied low at the top until trk drives it, and an element-map single-element
+error is then named by the first entry at or above ``wb_err_ofs``, which is
+exact only when the failing read is the first one of its beat.
+
+Once an op has faulted, its later items are drained without writes, the
+masked-off elements below k are filled when vma = 1, and the tail is left
+alone.
 
 Segment deinterleave
 ~~~~~~~~~~~~~~~~~~~~

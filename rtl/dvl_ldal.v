@@ -47,6 +47,7 @@ module dvl_ldal #(
     wb_cause,
     wb_beat,
     wb_err_ofs,
+    wb_err_single,
     wb_beat_last,
     wb_data,
     wb_pl_last,
@@ -111,6 +112,7 @@ module dvl_ldal #(
   input [`DVL_CAUSE_W-1:0] wb_cause;
   input [BEAT_W-1:0] wb_beat;
   input [5:0] wb_err_ofs;
+  input wb_err_single;
   input wb_beat_last;
   input [AXI_DATA_W-1:0] wb_data;
   input wb_pl_last;
@@ -369,6 +371,7 @@ module dvl_ldal #(
       .map(gather_map),
       .eew(cur_eew),
       .err_ofs(wb_err_ofs),
+      .err_single(wb_err_single),
       .fault_slot(item_fault),
       .hold_first(seg_hold),
       .hold_value(seg_hold_value),
@@ -394,22 +397,29 @@ module dvl_ldal #(
   wire [1023:0] data_twice = {source_data, source_data} << {rotate, 3'b000};
   wire [127:0] map_twice = {source_map, source_map} << rotate;
 
+  // byte map error element: the first active byte at or above the error offset, which is the beat
+  // start for a line read and the failing element for a single-element read
+  wire [BB-1:0] error_map = beat_map & ({BB{1'b1}} << wb_err_ofs[BB_LOG-1:0]);
+
   // fault point
   wire op_live = !cur_squash && !drain_reg;
-  wire error_hit = item_live && wb_err && (cur_elements ? entry_error : |beat_map);
+  wire error_hit = item_live && wb_err && (cur_elements ? entry_error : |error_map);
   wire fault_now = op_live && (item_fault || error_hit);
   wire end_now = op_live && op_end && !fault_now;
   wire data_now = op_live && item_live && !fault_now;
 
-  // an element error item still writes its entries below the failing offset
-  wire part_now = fault_now && cur_elements && !item_fault;
+  // an error item still writes the elements of its beat that were read before the failing one
+  wire part_now = fault_now && !item_fault;
 
   wire [BB_LOG-1:0] first_active = lowest_set(beat_map);
-  wire [SP_W-1:0] error_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, first_active};
+  wire [BB_LOG-1:0] error_active = lowest_set(error_map);
+  wire [SP_W-1:0] first_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, first_active};
+  wire [SP_W-1:0] first_line_elem = first_bytes >> cur_eew;
+  wire [SP_W-1:0] error_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, error_active};
   wire [SP_W-1:0] error_elem = error_bytes >> cur_eew;
   wire [SP_W-1:0] line_fault_bytes = item_fault ? elem_bytes : error_bytes;
   wire [VL_W-1:0] line_fault_elem = item_fault ? wb_pl_elem : error_elem[VL_W-1:0];
-  wire [5:0] line_fault_ofs = item_fault ? wb_pl_ofs : beat_base | {{6 - BB_LOG{1'b0}}, first_active};
+  wire [5:0] line_fault_ofs = item_fault ? wb_pl_ofs : beat_base | {{6 - BB_LOG{1'b0}}, error_active};
   wire [VL_W-1:0] entry_fault_elem = wb_pl_elem + {{VL_W - 3{1'b0}}, fault_index};
   wire entry_misalign = wb_pl_kind == `DVL_REQ_MISALIGN;
   wire [SP_W-1:0] fault_bytes = cur_elements ? entry_fault_pos : line_fault_bytes;
@@ -421,7 +431,7 @@ module dvl_ldal #(
   wire [BB_LOG-1:0] last_active = highest_set(beat_map);
   wire [SP_W-1:0] last_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, last_active};
   wire [SP_W-1:0] last_line_elem = last_bytes >> cur_eew;
-  wire [VL_W-1:0] first_flat = cur_elements ? wb_pl_elem + {{VL_W - 3{1'b0}}, first_index} : error_elem[VL_W-1:0];
+  wire [VL_W-1:0] first_flat = cur_elements ? wb_pl_elem + {{VL_W - 3{1'b0}}, first_index} : first_line_elem[VL_W-1:0];
   wire [VL_W-1:0] last_flat = cur_elements ? wb_pl_elem + {{VL_W - 3{1'b0}}, last_index} : last_line_elem[VL_W-1:0];
   wire seg_item = wb_valid && op_live && cur_segment;
   wire i_free;
@@ -497,7 +507,7 @@ module dvl_ldal #(
   wire [POS_W-1:0] line_hi = end_first ? beat_end[POS_W-1:0] : cover_end[POS_W-1:0];
   wire [POS_W-1:0] entry_hi = error_hit ? entry_fault_pos[POS_W-1:0] : last_end[POS_W-1:0];
   wire [POS_W-1:0] data_lo = cur_elements ? first_pos[POS_W-1:0] : line_lo;
-  wire [POS_W-1:0] data_hi = cur_elements ? entry_hi : line_hi;
+  wire [POS_W-1:0] data_hi = cur_elements ? entry_hi : error_hit ? error_bytes[POS_W-1:0] : line_hi;
   wire [POS_W-1:0] fill_end = fill_ta ? group_end[POS_W-1:0] : evl_bytes[POS_W-1:0];
   wire extend = op_end && !cur_empty && (fill_ma || fill_ta);
 
@@ -916,7 +926,8 @@ module dvl_ldal #(
   assign idle = !(|wbq_valid_reg) && !i_valid_reg && !lwr_busy && !carry_valid_reg && !cancel_valid_reg;
 
   wire unused_ok = &{1'b0, beat_wide[11:6], data_twice[511:0], map_twice[63:0], fault_bytes[SP_W-1],
-      error_elem[SP_W-1:VL_W], beat_end[SP_W-1], cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1],
+      error_elem[SP_W-1:VL_W], first_line_elem[SP_W-1:VL_W], first_bytes[SP_W-1], error_bytes[SP_W-1],
+      beat_end[SP_W-1], cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1],
       vstart_bytes[SP_W-1], beat_start[SP_W-1], last_line_elem[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any};
 
 endmodule

@@ -25,6 +25,7 @@ module dvl_ldal_gather #(
     map,
     eew,
     err_ofs,
+    err_single,
     fault_slot,
     hold_first,
     hold_value,
@@ -49,6 +50,7 @@ module dvl_ldal_gather #(
   input [MAP_W-1:0] map;
   input [1:0] eew;
   input [5:0] err_ofs;
+  input err_single;
   input fault_slot;
   input hold_first;
   input [63:0] hold_value;
@@ -106,7 +108,9 @@ module dvl_ldal_gather #(
         assign beat_hit = valid[e];
       end
 
-      assign at_error[e] = beat_hit && ofs >= err_ofs;
+      // a line read fails from its beat start, a single-element read only at its own entry,
+      // because entries read before it may lie at higher offsets of the beat
+      assign at_error[e] = beat_hit && (err_single ? ofs == err_ofs : ofs >= err_ofs);
 
       // element bytes from the beat, aligned to bit 0
       if (BBW > 1) begin : g_words
@@ -156,7 +160,7 @@ module dvl_ldal_gather #(
   end
 
   // item bounds and the fault entry: the first valid entry of a FAULT slot, or the first entry of
-  // the beat at or above the error offset
+  // the beat at the error
   wire [7:0] fault_pick = fault_slot ? valid : at_error;
 
   assign entry_any   = |in_beat;

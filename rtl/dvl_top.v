@@ -894,6 +894,8 @@ module dvl_top #(
       .wb_cause(wb_cause),
       .wb_beat(wb_beat),
       .wb_err_ofs(wb_err_ofs),
+      // trk does not yet mark single-element error beats, so they are named by offset alone
+      .wb_err_single(1'b0),
       .wb_beat_last(wb_beat_last),
       .wb_data(wb_data),
       .wb_pl_last(wb_pl_last),

@@ -52,6 +52,7 @@ module dvl_ldal_tb #(
   logic [ `DVL_CAUSE_W-1:0] wb_cause;
   logic [       BEAT_W-1:0] wb_beat;
   logic [              5:0] wb_err_ofs;
+  logic                     wb_err_single;
   logic                     wb_beat_last;
   logic [   AXI_DATA_W-1:0] wb_data;
   logic                     wb_pl_last;
@@ -123,6 +124,7 @@ module dvl_ldal_tb #(
       .wb_cause(wb_cause),
       .wb_beat(wb_beat),
       .wb_err_ofs(wb_err_ofs),
+      .wb_err_single(wb_err_single),
       .wb_beat_last(wb_beat_last),
       .wb_data(wb_data),
       .wb_pl_last(wb_pl_last),
@@ -168,6 +170,7 @@ module dvl_ldal_tb #(
     longint vline;
     int err_beat;
     logic [5:0] err_ofs;
+    bit err_single;
   } slot_t;
 
   typedef struct {
@@ -201,6 +204,7 @@ module dvl_ldal_tb #(
   int faults_seen = 0;
   int misaligned_seen = 0;
   int error_items = 0;
+  int single_errors = 0;
   longint cycle = 0;
   int ready_pct = 80;
   int valid_pct = 80;
@@ -257,6 +261,7 @@ module dvl_ldal_tb #(
     int group_bytes;
     int k_flat;
     int k_seg;
+    int pick_entry;
     int group_slot = index % NGROUPS;
 
     op.age = AGE_W'(index);
@@ -325,7 +330,8 @@ module dvl_ldal_tb #(
             map: '0,
             vline: line,
             err_beat: -1,
-            err_ofs: 0
+            err_ofs: 0,
+            err_single: 0
         };
         run_open = 1;
       end
@@ -358,30 +364,34 @@ module dvl_ldal_tb #(
       end
       op.cause = list[pick].cause;
     end else if (kind == 2) begin
-      int beats  [$];
-      int entries[$];
+      // a line read fails from its beat start. A single-element read, which only a slot without a
+      // repeated offset can make, fails at one element after the earlier ones of the slot were read.
+      int beats[$];
+      int starts[$];
+      int fail_ofs;
+      bit repeated = 0;
       for (int b = 0; b < BEATS; b++) if (slot_beat_used(list[pick], b)) beats.push_back(b);
       list[pick].err_beat = beats[$urandom_range(beats.size()-1)];
       if (bytemap) begin
-        int o = list[pick].err_beat * BB;
-        while (!list[pick].map[o]) o++;
-        list[pick].err_ofs = 6'(list[pick].err_beat * BB);
-        k_flat = list[pick].elem + (o - int'(list[pick].ofs)) / eb;
-        op.tval = {list[pick].vline[57:0], 6'(o)};
+        for (int o = list[pick].err_beat * BB; o < (list[pick].err_beat + 1) * BB; o += eb) begin
+          if (list[pick].map[o]) starts.push_back(o);
+        end
       end else begin
         for (int e = 0; e < RUN_MAX; e++) begin
-          if (list[pick].map[7*e+6] && int'(list[pick].map[7*e+:6]) / BB == list[pick].err_beat) entries.push_back(e);
-        end
-        // a line read fails from its beat start, a single-element read from its element
-        if ($urandom_range(2) == 0) list[pick].err_ofs = list[pick].map[7*entries[$urandom_range(entries.size()-1)]+:6];
-        else list[pick].err_ofs = 6'(list[pick].err_beat * BB);
-        foreach (entries[n]) begin
-          if (k_flat < 0 && list[pick].map[7*entries[n]+:6] >= list[pick].err_ofs) begin
-            k_flat  = list[pick].elem + entries[n];
-            op.tval = {list[pick].vline[57:0], list[pick].map[7*entries[n]+:6]};
+          if (list[pick].map[7*e+6] && int'(list[pick].map[7*e+:6]) / BB == list[pick].err_beat) starts.push_back(e);
+          for (int d = 0; d < e; d++) begin
+            if (list[pick].map[7*e+6] && list[pick].map[7*d+6] && list[pick].map[7*d+:6] == list[pick].map[7*e+:6])
+              repeated = 1;
           end
         end
       end
+      list[pick].err_single = !repeated && $urandom_range(1);
+      pick_entry = list[pick].err_single ? starts[$urandom_range(starts.size()-1)] : starts[0];
+      fail_ofs = bytemap ? pick_entry : int'(list[pick].map[7*pick_entry+:6]);
+      list[pick].err_ofs = list[pick].err_single ? 6'(fail_ofs) : 6'(list[pick].err_beat * BB);
+      k_flat = list[pick].elem + (bytemap ? (fail_ofs - int'(list[pick].ofs)) / eb : pick_entry);
+      op.tval = {list[pick].vline[57:0], 6'(fail_ofs)};
+      if (list[pick].err_single) single_errors++;
       op.cause = `DVL_CAUSE_LD_ACCESS;
     end else if (kind == 3) begin
       // misaligned element: generation ends there with a MISALIGN slot
@@ -412,7 +422,8 @@ module dvl_ldal_tb #(
           map: '0,
           vline: addr[m] >>> 6,
           err_beat: -1,
-          err_ofs: 0
+          err_ofs: 0,
+          err_single: 0
       };
       list.push_back(run);
       k_flat   = m;
@@ -446,7 +457,8 @@ module dvl_ldal_tb #(
             map: '0,
             vline: 0,
             err_beat: -1,
-            err_ofs: 0
+            err_ofs: 0,
+            err_single: 0
         };
         list.push_back(run);
       end
@@ -573,6 +585,7 @@ module dvl_ldal_tb #(
     wb_cause <= s.cause;
     wb_err <= s.fill == `DVL_FILL_LIVE && beat == s.err_beat;
     wb_err_ofs <= s.err_ofs;
+    wb_err_single <= s.err_single && beat == s.err_beat;
     wb_beat <= BEAT_W'(beat);
     wb_beat_last <= beat_last;
     for (int q = 0; q < BB; q++) wb_data[8*q+:8] <= mem_byte(s.vline, beat * BB + q);
@@ -759,6 +772,7 @@ module dvl_ldal_tb #(
     s_flush_age = '0;
     ld_start = 1'b0;
     wb_valid = 1'b0;
+    wb_err_single = 1'b0;
     m_lwr_ready = 1'b0;
     ld_cpl_ready = 1'b0;
     repeat (5) @(posedge clk);
@@ -777,9 +791,10 @@ module dvl_ldal_tb #(
     phase_stream(2, 2, -1, "segment3_e32", 0.0);
     phase_stream(7, 3, 72, "segment8_e64_strided", 0.0);
 
-    $display("ops %0d, traps %0d, misaligned %0d, error items %0d", ops_done, faults_seen, misaligned_seen,
-             error_items);
-    if (faults_seen == 0 || misaligned_seen == 0 || error_items == 0) fail("a fault kind was never seen");
+    $display("ops %0d, traps %0d, misaligned %0d, error items %0d, single-element errors %0d", ops_done, faults_seen,
+             misaligned_seen, error_items, single_errors);
+    if (faults_seen == 0 || misaligned_seen == 0 || error_items == 0 || single_errors == 0)
+      fail("a fault kind was never seen");
     if (errors != 0) begin
       $display("TEST FAILED (%0d errors)", errors);
       $fatal(1);
