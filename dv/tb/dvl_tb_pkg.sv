@@ -18,6 +18,7 @@ package dvl_tb_pkg;
   `include "tests/dvl_tests_mixed.sv"
   `include "tests/dvl_tests_fault.sv"
   `include "tests/dvl_tests_order.sv"
+  `include "tests/dvl_tests_ldal.sv"
   `include "tests/dvl_test_list.sv"
 
   // set by the testbench top before the first clock edge

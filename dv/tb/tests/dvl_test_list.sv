@@ -85,6 +85,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.stores_only = name == "ni_store";
       test = t;
     end
+    "ni_error_beat": begin
+      dvl_test_ni_error_beat t = new();
+      test = t;
+    end
     "decerr_reload": begin
       dvl_test_decerr_reload t = new();
       test = t;
