@@ -542,8 +542,8 @@ Store buffer
 
 ``dvl_stb`` takes the pass-2 lines of the oldest store from ``sp_*`` into a
 gather slot, reads the data rows behind the line over port D, and moves the
-assembled line into a line buffer, which holds the transaction being formed
-or written. Up to ``64 / ROW_BYTES + 1`` rows are in flight for one line.
+assembled line into a line buffer, which holds the transaction of one or two
+lines being formed or written. Up to ``64 / ROW_BYTES + 1`` rows are in flight for one line.
 The gather slot takes the next line as soon as the line buffer has taken the
 previous one, so the rows of the next transaction are read while the
 previous write waits for its B response.
@@ -573,8 +573,8 @@ The format and the element width are taken from the line (``sp_emap``,
 unit-stride segment store is generated as a strided op with an element map.
 
 A line buffer of a live, idempotent line holds its AW until the next line of
-the op is known. When the next line is live and on the same physical line,
-its elements join the transaction in element order up to the first one that
+the op is known. When the next line is live and on a physical line of the
+transaction, its elements join the transaction in element order up to the first one that
 writes a byte already in the buffer. A byte map joins whole or not at all. If
 every element joined, the gather slot is free for the line after it.
 Otherwise the gather slot keeps the rest of the run, starting at the
@@ -602,8 +602,8 @@ by entry for an element map.
      - segment gather: state, field pass, first segment and field, byte
        fields and window sources, assembled line
    * - ``lb_*``
-     - line buffer: strobes, data, first element and address, entries and
-       cursor for non-idempotent lines
+     - line buffer: strobes and data of one or two lines, first element and
+       address, entries and cursor for non-idempotent lines
    * - ``txn_*``
      - the write awaiting its B: age, first element and address, last flag
        and its lines (``st_wdone_*``)
@@ -635,10 +635,34 @@ reports the segment as vstart and the address of the first byte that field
 has in the failing transaction as tval. A run that is split at a repeated
 byte moves the segment and field on by the entries left behind.
 
-A segment that straddles a line boundary is written as two transactions,
-one per line, and ``st_aw_two`` is never set. An AXI error on the second
-part is reported with vstart at that segment after its first part has been
-written, which the specification allows only at a page boundary.
+A segment that runs past the end of its line into the next line of the same
+page is written with that line as one two-line transaction (``st_aw_two``),
+and it always starts a transaction. At the start of the first field pass,
+``dvl_stb_seg`` marks every line byte whose segment ends past the line, which
+is the case when its element start plus the bytes of its own and the later
+fields exceeds 64. The marked bytes are always the last elements of a run.
+
+When a run with marked bytes after unmarked ones moves into an empty line
+buffer, the buffer takes only the unmarked elements and the gather slot keeps
+the marked ones as the rest of the run, as it does after a repeated byte.
+The marked elements cannot join that transaction, so it is written first,
+and they then move alone into the line buffer, which now holds two lines.
+Runs on the first line join it while they repeat no byte. Runs on the second
+line join its upper half in element order up to the first repeated byte or
+the first element of a segment that runs into the line after. The burst has
+2 x BEATS beats, and its write response names the first line with
+``st_wdone_two`` set, so trk marks the trackers of both lines no-merge.
+
+Whether a run holds marked and unmarked bytes is registered, to keep it off
+``sp_ready``. The flags lag the run by one cycle and are cleared by a new
+line, which is safe because a segment line takes at least two field passes
+after the marks are set. The line buffer is 128 bytes of flops, and its beat
+counter covers both lines.
+
+A segment that straddles a 4 KB page is not marked. Each part is written with
+the transaction of its own line, so an AXI error on the second part is
+reported with vstart at that segment after its first part has been written,
+as the specification allows.
 
 Non-idempotent requests
 -----------------------

@@ -179,7 +179,9 @@ module dvl_stb #(
   localparam IDX_W = $clog2(WIN_BYTES) + 1;
   localparam [2:0] SIZE_PORT = AXI_SIZE[2:0];
   localparam [RD_W-1:0] RD_ONE = {{RD_W - 1{1'b0}}, 1'b1};
-  localparam [BEAT_W-1:0] LAST_BEAT = (BEATS > 1) ? {BEAT_W{1'b1}} : {BEAT_W{1'b0}};
+  localparam TBEAT_W = $clog2(2 * BEATS);
+  localparam [TBEAT_W-1:0] LAST_TWO = {TBEAT_W{1'b1}};
+  localparam [TBEAT_W-1:0] LAST_ONE = BEATS[TBEAT_W-1:0] - 1'b1;
 
   // intake
   wire squash_in = s_flush_valid && age_younger(sp_age, s_flush_age);
@@ -268,7 +270,6 @@ module dvl_stb #(
   reg gat_emap_reg;
   reg gat_seg_reg;
   reg [5:0] gat_ofs_reg;
-  reg [VL_W-1:0] gat_base_reg;
   reg [VL_W-1:0] gat_elem_reg;
   reg [63:0] gat_vaddr_reg;
   reg [2:0] gat_ent_reg;
@@ -334,6 +335,7 @@ module dvl_stb #(
 
   wire rows_done = gat_got_reg == gat_need_reg;
   wire seg_done;
+  wire [63:0] seg_fwd;
   wire gat_done = gat_valid_reg && rows_done && (!gat_seg_reg || seg_done);
 
   // line assembly, each line byte taken from its source byte in the window
@@ -349,8 +351,9 @@ module dvl_stb #(
     end
   end
 
-  // line buffer, one transaction being formed or written
+  // line buffer, one transaction of one or two lines being formed or written
   reg lb_valid_reg;
+  reg lb_two_reg;
   reg [AGE_W-1:0] lb_age_reg;
   reg [`DVL_FILL_W-1:0] lb_fill_reg;
   reg [`DVL_CAUSE_W-1:0] lb_cause_reg;
@@ -362,13 +365,14 @@ module dvl_stb #(
   reg [VL_W-1:0] lb_segment_reg;
   reg [VL_W-1:0] lb_elem_reg;
   reg [MAP_W-1:0] lb_map_reg;
+  reg [63:0] lb_map_hi_reg;
   reg [63:0] lb_vaddr_reg;
   reg [RUN_MAX-1:0] lb_ent_valid_reg;
   reg [RUN_MAX*6-1:0] lb_ent_ofs_reg;
   reg [1:0] lb_eew_reg;
-  reg [511:0] lb_data_reg;
+  reg [1023:0] lb_data_reg;
   reg lb_aw_done_reg;
-  reg [BEAT_W-1:0] lb_beat_reg;
+  reg [TBEAT_W-1:0] lb_beat_reg;
 
   // element cursor for non-idempotent lines
   reg [5:0] lb_cur_reg;
@@ -379,11 +383,34 @@ module dvl_stb #(
 
   wire lb_live = lb_valid_reg && lb_fill_reg == `DVL_FILL_LIVE;
 
-  // elements of the next run join the transaction while they are on the same line and write none
-  // of its bytes, so the transaction waits until the next run is known. a run whose later element
+  // a segment that runs into the next line of its page is written in one burst with that line.
+  // such a segment starts its own transaction, so it is cut from the run that brings its first
+  // bytes unless the transaction it would join already holds that next line
+  wire seg_fwd_line = gat_seg_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg
+      && gat_vaddr_reg[11:6] != 6'h3f;
+  wire [63:0] gat_tail = seg_fwd_line ? gat_strb_reg & seg_fwd : 64'd0;
+  wire [63:0] gat_head = gat_strb_reg & ~gat_tail;
+  wire tail_any = |gat_tail;
+  wire head_any = |gat_head;
+
+  // the move into the line buffer takes these flags registered, to keep them off sp_ready. they
+  // lag the run by a cycle, which a segment line never meets because its field passes take longer,
+  // and a new line clears them
+  reg tail_any_reg;
+  reg head_any_reg;
+
+  // elements of the next run join the transaction while they are on its lines and write none of
+  // its bytes, so the transaction waits until the next run is known. a run whose later element
   // repeats a byte leaves that element and the rest of the run for the next transaction
+  wire join_same = gat_line_reg == lb_line_reg;
+  wire join_next = lb_two_reg && gat_line_reg[LINE_W-1:6] == lb_line_reg[LINE_W-1:6]
+      && gat_line_reg[5:0] == lb_line_reg[5:0] + 6'd1;
+  wire [63:0] join_map = join_next ? lb_map_hi_reg : lb_map_reg[63:0];
+  wire tail_stop = !(join_same && lb_two_reg);
+
   reg [7:0] gat_ones;
   reg [RUN_MAX*64-1:0] gat_ent_mask;
+  reg [RUN_MAX-1:0] gat_ent_tail;
   reg [RUN_MAX-1:0] gat_ent_hit;
 
   always @* begin
@@ -395,9 +422,32 @@ module dvl_stb #(
     endcase
     for (i = 0; i < RUN_MAX; i = i + 1) begin
       gat_ent_mask[i*64+:64] = {56'd0, gat_ones} << gat_ent_ofs_reg[i*6+:6];
-      gat_ent_hit[i] = gat_ent_valid_reg[i] && (gat_ent_mask[i*64+:64] & lb_map_reg) != 64'd0;
+      gat_ent_tail[i] = gat_ent_valid_reg[i] && (gat_ent_mask[i*64+:64] & gat_tail) != 64'd0;
+      gat_ent_hit[i] = gat_ent_valid_reg[i] && ((gat_ent_mask[i*64+:64] & join_map) != 64'd0
+          || (tail_stop && gat_ent_tail[i]));
     end
   end
+
+  // first element of the tail
+  wire [63:0] tail_first = gat_tail & (~gat_tail + 64'd1);
+  wire [RUN_MAX-1:0] ent_tail_first = gat_ent_tail & (~gat_ent_tail + {{RUN_MAX - 1{1'b0}}, 1'b1});
+  reg [5:0] tail_ofs;
+  reg [2:0] tail_index;
+
+  always @* begin
+    tail_ofs   = 6'd0;
+    tail_index = 3'd0;
+    for (i = 0; i < 64; i = i + 1) begin
+      if (tail_first[i]) tail_ofs = i[5:0];
+    end
+    for (i = 0; i < RUN_MAX; i = i + 1) begin
+      if (ent_tail_first[i]) tail_index = i[2:0];
+    end
+  end
+
+  wire [5:0] tail_bytes = tail_ofs - gat_vaddr_reg[5:0];
+  wire [5:0] tail_count = gat_emap_reg ? {3'd0, tail_index - gat_ent_reg}
+      : tail_bytes >> gat_eew_reg;
 
   wire [RUN_MAX-1:0] hit_first = gat_ent_hit & (~gat_ent_hit + {{RUN_MAX - 1{1'b0}}, 1'b1});
   wire [RUN_MAX-1:0] join_ent = gat_ent_valid_reg & (hit_first - {{RUN_MAX - 1{1'b0}}, 1'b1})
@@ -414,11 +464,15 @@ module dvl_stb #(
     end
   end
 
+  wire [5:0] rest_ofs = gat_emap_reg ? gat_ent_ofs_reg[rest_index*6+:6] : tail_ofs;
+  wire [5:0] rest_count = gat_emap_reg ? {3'd0, rest_index - gat_ent_reg} : tail_count;
+  wire [63:0] join_bytes = tail_stop ? gat_head : gat_strb_reg;
+
   wire join_open = gat_valid_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg && lb_live
-      && !lb_ni_reg && !lb_aw_done_reg && gat_age_reg == lb_age_reg && gat_line_reg == lb_line_reg;
+      && !lb_ni_reg && !lb_aw_done_reg && gat_age_reg == lb_age_reg && (join_same || join_next);
   wire join_now = join_open && (gat_emap_reg ? join_ent != {RUN_MAX{1'b0}}
-      : (gat_strb_reg & lb_map_reg) == 64'd0);
-  wire join_all_now = !gat_emap_reg || gat_ent_hit == {RUN_MAX{1'b0}};
+      : join_bytes != 64'd0 && (join_bytes & join_map) == 64'd0);
+  wire join_all_now = gat_emap_reg ? gat_ent_hit == {RUN_MAX{1'b0}} : !(tail_stop && tail_any);
 
   // the decision is registered to keep it off the sp_ready and AW paths, and it is used only when
   // nothing it depends on changed in the cycle before
@@ -427,7 +481,10 @@ module dvl_stb #(
   reg join_all_reg;
   reg [RUN_MAX-1:0] join_ent_reg;
   reg [63:0] merge_strb_reg;
+  reg merge_hi_reg;
   reg [2:0] rest_index_reg;
+  reg [5:0] rest_ofs_reg;
+  reg [5:0] rest_count_reg;
 
   wire gat_join = join_fresh_reg && join_reg;
   wire [63:0] merge_strb = merge_strb_reg;
@@ -436,7 +493,16 @@ module dvl_stb #(
   wire gat_move = gat_done && !lb_valid_reg;
   wire gat_merge = gat_done && gat_join;
   wire gat_split = gat_merge && !join_all_reg;
-  assign gat_leave = gat_move || (gat_merge && join_all_reg);
+  wire gat_cut = gat_move && head_any_reg && tail_any_reg;
+  assign gat_leave = (gat_move && !gat_cut) || (gat_merge && join_all_reg);
+
+  // the part of the run left in the gather slot
+  wire gat_rest = gat_split || gat_cut;
+  wire [2:0] left_index = gat_cut ? tail_index : rest_index_reg;
+  wire [5:0] left_ofs = gat_cut ? tail_ofs : rest_ofs_reg;
+  wire [5:0] left_count = gat_cut ? tail_count : rest_count_reg;
+  wire [63:0] taken_strb = gat_cut ? gat_head : merge_strb_reg;
+  wire [RUN_MAX-1:0] taken_ent = gat_cut ? gat_ent_valid_reg & ~gat_ent_tail : join_ent_reg;
 
   // element bytes at the cursor
   reg [7:0] eew_ones;
@@ -461,11 +527,11 @@ module dvl_stb #(
       : (lb_map_reg & after_mask) == 64'd0;
   wire [63:0] cur_vaddr = {lb_vaddr_reg[63:6], lb_cur_reg};
   wire cur_field_wrap = lb_cur_field_reg == sth_nf;
-  wire [BEAT_W-1:0] cur_beat;
+  wire [TBEAT_W-1:0] cur_beat;
 
   generate
     if (BEATS > 1) begin : g_beats
-      assign cur_beat = lb_cur_reg[5:BEAT_LOG];
+      assign cur_beat = {1'b0, lb_cur_reg[5:BEAT_LOG]};
     end else begin : g_one_beat
       assign cur_beat = 1'b0;
     end
@@ -496,18 +562,19 @@ module dvl_stb #(
   assign st_aw_valid = lb_live && !lb_aw_done_reg && !txn_valid_reg && head_ok && lb_next_known
       && (!lb_ni_reg || cur_active);
   assign st_aw_addr = {lb_line_reg, lb_ni_reg ? lb_cur_reg : 6'd0};
-  assign st_aw_two = 1'b0;
+  assign st_aw_two = lb_two_reg;
   assign st_aw_single = lb_ni_reg;
   assign st_aw_size = lb_ni_reg ? {1'b0, lb_eew_reg} : SIZE_PORT;
 
   wire aw_take = st_aw_valid && st_aw_ready;
 
   wire [MAP_W-1:0] w_map = lb_ni_reg ? lb_map_reg & cur_mask : lb_map_reg;
-  wire w_end = lb_ni_reg || lb_beat_reg == LAST_BEAT;
+  wire [127:0] w_strb = {lb_map_hi_reg, w_map[63:0]};
+  wire w_end = lb_ni_reg || lb_beat_reg == (lb_two_reg ? LAST_TWO : LAST_ONE);
 
   assign st_w_valid = lb_live && lb_aw_done_reg;
   assign st_w_data  = lb_data_reg[lb_beat_reg*AXI_DATA_W+:AXI_DATA_W];
-  assign st_w_strb  = w_map[lb_beat_reg*BEAT_BYTES+:BEAT_BYTES];
+  assign st_w_strb  = w_strb[lb_beat_reg*BEAT_BYTES+:BEAT_BYTES];
 
   wire w_take = st_w_valid && st_w_ready;
   wire lb_step = (w_take && w_end && lb_ni_reg) || lb_skip;
@@ -618,8 +685,8 @@ module dvl_stb #(
       .ofs(gat_ofs_reg),
       .strb(gat_strb_reg),
       .src(gat_src_reg),
-      .split(gat_split),
-      .split_index(rest_index_reg),
+      .split(gat_rest),
+      .split_count(left_count),
       .rows_done(rows_done),
       .line_data(line_data),
       .pass_load(seg_pass_load),
@@ -630,7 +697,8 @@ module dvl_stb #(
       .seg_data(seg_data),
       .done(seg_done),
       .segment(seg_segment),
-      .field(seg_field)
+      .field(seg_field),
+      .fwd(seg_fwd)
   );
 
   wire [511:0] gat_data = gat_seg_reg ? seg_data : line_data;
@@ -646,14 +714,17 @@ module dvl_stb #(
       rd_out_reg <= {RD_W{1'b0}};
       lb_valid_reg <= 1'b0;
       lb_aw_done_reg <= 1'b0;
-      lb_beat_reg <= {BEAT_W{1'b0}};
+      lb_beat_reg <= {TBEAT_W{1'b0}};
       txn_valid_reg <= 1'b0;
       cpl_valid_reg <= 1'b0;
       stop_valid_reg <= 1'b0;
       join_fresh_reg <= 1'b0;
+      tail_any_reg <= 1'b0;
     end else begin
-      join_fresh_reg <= !(sp_take || gat_leave || gat_split || gat_squash || cpl_set || lb_squash
-          || lb_done_live || lb_close || aw_take || w_take);
+      tail_any_reg <= !sp_take && tail_any;
+
+      join_fresh_reg <= !(sp_take || gat_move || gat_leave || gat_split || gat_squash || cpl_set
+          || lb_squash || lb_done_live || lb_close || aw_take || w_take);
 
       // row reads in flight, the held request included
       case ({
@@ -686,15 +757,15 @@ module dvl_stb #(
       if (gat_move && !gat_squash && !cpl_set) begin
         lb_valid_reg <= 1'b1;
         lb_aw_done_reg <= 1'b0;
-        lb_beat_reg <= {BEAT_W{1'b0}};
+        lb_beat_reg <= {TBEAT_W{1'b0}};
       end else if (lb_squash || cpl_set || lb_done_live || lb_close) begin
         lb_valid_reg <= 1'b0;
         lb_aw_done_reg <= 1'b0;
-        lb_beat_reg <= {BEAT_W{1'b0}};
+        lb_beat_reg <= {TBEAT_W{1'b0}};
       end else begin
         if (aw_take) begin
           lb_aw_done_reg <= 1'b1;
-          lb_beat_reg <= lb_ni_reg ? cur_beat : {BEAT_W{1'b0}};
+          lb_beat_reg <= lb_ni_reg ? cur_beat : {TBEAT_W{1'b0}};
         end
         if (w_take) begin
           if (w_end) lb_aw_done_reg <= 1'b0;
@@ -727,7 +798,6 @@ module dvl_stb #(
       gat_emap_reg <= sp_emap;
       gat_seg_reg <= in_seg;
       gat_ofs_reg <= sp_ofs;
-      gat_base_reg <= sp_elem;
       gat_elem_reg <= in_elem;
       gat_vaddr_reg <= in_vaddr;
       gat_ent_reg <= in_first_index;
@@ -748,20 +818,24 @@ module dvl_stb #(
       gat_need_reg  <= seg_pass_need;
     end
 
-    // the rest of a split run starts at its first repeating element
-    if (gat_split) begin
-      gat_elem_reg <= gat_base_reg + {{VL_W - 3{1'b0}}, rest_index_reg};
-      gat_vaddr_reg <= {gat_vaddr_reg[63:6], gat_ent_ofs_reg[rest_index_reg*6+:6]};
-      gat_ent_reg <= rest_index_reg;
-      gat_strb_reg <= gat_strb_reg & ~merge_strb_reg;
-      gat_ent_valid_reg <= gat_ent_valid_reg & ~join_ent_reg;
+    // the rest of a split run starts at its first element left behind
+    if (gat_rest) begin
+      gat_elem_reg <= gat_elem_reg + {{VL_W - 6{1'b0}}, left_count};
+      gat_vaddr_reg <= {gat_vaddr_reg[63:6], left_ofs};
+      gat_ent_reg <= left_index;
+      gat_strb_reg <= gat_strb_reg & ~taken_strb;
+      gat_ent_valid_reg <= gat_ent_valid_reg & ~taken_ent;
     end
 
+    head_any_reg <= head_any;
     join_reg <= join_now;
     join_all_reg <= join_all_now;
     join_ent_reg <= join_ent;
-    merge_strb_reg <= gat_emap_reg ? join_strb : gat_strb_reg;
+    merge_strb_reg <= gat_emap_reg ? join_strb : join_bytes;
+    merge_hi_reg <= join_next;
     rest_index_reg <= rest_index;
+    rest_ofs_reg <= rest_ofs;
+    rest_count_reg <= rest_count;
 
     if (rq_load) begin
       rq_preg_reg <= req_preg;
@@ -785,21 +859,25 @@ module dvl_stb #(
       lb_cur_segment_reg <= seg_segment;
       lb_cur_field_reg <= seg_field;
       lb_elem_reg <= gat_elem_reg;
-      lb_map_reg <= gat_strb_reg;
+      lb_two_reg <= tail_any_reg && !head_any_reg;
+      lb_map_reg <= gat_cut ? gat_head : gat_strb_reg;
+      lb_map_hi_reg <= 64'd0;
       lb_vaddr_reg <= gat_vaddr_reg;
       lb_ent_valid_reg <= gat_ent_valid_reg;
       lb_ent_ofs_reg <= gat_ent_ofs_reg;
       lb_eew_reg <= gat_eew_reg;
-      lb_data_reg <= gat_data;
+      lb_data_reg[511:0] <= gat_data;
       lb_cur_reg <= gat_vaddr_reg[5:0];
       lb_ent_reg <= gat_ent_reg;
       lb_cur_elem_reg <= gat_elem_reg;
     end else begin
       if (gat_merge) begin
         if (join_all_reg) lb_last_reg <= gat_last_reg;
-        lb_map_reg <= lb_map_reg | merge_strb;
+        if (merge_hi_reg) lb_map_hi_reg <= lb_map_hi_reg | merge_strb;
+        else lb_map_reg <= lb_map_reg | merge_strb;
         for (i = 0; i < 64; i = i + 1) begin
-          if (merge_strb[i]) lb_data_reg[i*8+:8] <= gat_data[i*8+:8];
+          if (merge_strb[i] && !merge_hi_reg) lb_data_reg[i*8+:8] <= gat_data[i*8+:8];
+          if (merge_strb[i] && merge_hi_reg) lb_data_reg[512+i*8+:8] <= gat_data[i*8+:8];
         end
       end
       if (lb_step) begin

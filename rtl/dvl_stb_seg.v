@@ -37,7 +37,7 @@ module dvl_stb_seg #(
     src,
 
     split,
-    split_index,
+    split_count,
 
     rows_done,
     line_data,
@@ -50,7 +50,8 @@ module dvl_stb_seg #(
     seg_data,
     done,
     segment,
-    field
+    field,
+    fwd
 );
 
   `include "dvl_params.vh"
@@ -87,9 +88,9 @@ module dvl_stb_seg #(
   input [63:0] strb;
   input [64*6-1:0] src;
 
-  // the rest of a split run starts split_index entries after the first
+  // the rest of a split run starts split_count elements after the first
   input split;
-  input [2:0] split_index;
+  input [5:0] split_count;
 
   // rows of the pass received, and the line bytes they give
   input rows_done;
@@ -107,6 +108,9 @@ module dvl_stb_seg #(
   // segment and field of the first active element
   output [VL_W-1:0] segment;
   output [2:0] field;
+
+  // line bytes whose segment runs on past the line end
+  output [63:0] fwd;
 
   integer i;
 
@@ -172,6 +176,7 @@ module dvl_stb_seg #(
   reg [64*6-1:0] src_reg;
   reg [64*3-1:0] byte_field_reg;
   reg [511:0] data_reg;
+  reg [63:0] fwd_reg;
 
   // segment of the first active element
   wire [VL_W+SHIFT:0] elem_product = {{SHIFT + 1{1'b0}}, elem} * {{VL_W{1'b0}}, reciprocal(nf)};
@@ -229,8 +234,21 @@ module dvl_stb_seg #(
   assign segment = segment_reg;
   assign field = field_reg;
 
+  // segment end of every byte, from its element start and the fields left after it
+  reg [ 6:0] reach;
+  reg [63:0] reach_over;
+
+  always @* begin
+    for (i = 0; i < 64; i = i + 1) begin
+      reach = {1'b0, i[5:0] & ~low_mask} + ({4'd0, nf - byte_field_reg[i*3+:3]} << eew);
+      reach_over[i] = reach >= 7'd64;
+    end
+  end
+
+  assign fwd = fwd_reg;
+
   // a split run moves the first element forward within the run
-  wire [6:0] split_step = {4'd0, field_reg} + {4'd0, split_index - first_index};
+  wire [6:0] split_step = {4'd0, field_reg} + {1'b0, split_count};
   wire [5:0] split_quotient = small_quotient(split_step, nf);
 
   always @(posedge clk) begin
@@ -269,6 +287,7 @@ module dvl_stb_seg #(
       src_reg <= map_src;
       byte_field_reg <= map_field;
     end
+    if (pass_load && pass_reg == 3'd0) fwd_reg <= reach_over;
     if (pass_end) begin
       pass_reg <= pass_reg + 3'd1;
       for (i = 0; i < 64; i = i + 1) begin

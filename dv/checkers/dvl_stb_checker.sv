@@ -82,7 +82,9 @@ module dvl_stb_checker #(
     sp_take,
     gat_merge,
     merge_strb,
+    merge_hi_reg,
     lb_map_reg,
+    lb_map_hi_reg,
     rd_out_reg
 );
 
@@ -153,7 +155,9 @@ module dvl_stb_checker #(
   input sp_take;
   input gat_merge;
   input [63:0] merge_strb;
+  input merge_hi_reg;
   input [MAP_W-1:0] lb_map_reg;
+  input [63:0] lb_map_hi_reg;
   input [RD_W-1:0] rd_out_reg;
 
   // handshake stability
@@ -243,10 +247,11 @@ module dvl_stb_checker #(
       |-> sp_eew == sth_eew && sp_emap == (sth_mode == `DVL_MODE_STRIDE
       || sth_mode == `DVL_MODE_IDXU || sth_mode == `DVL_MODE_IDXO));
 
-  // elements join a transaction only where they write none of its bytes
+  // elements join a transaction only where they write none of the bytes of their line in it
   merge_disjoint :
   assert property (@(posedge clk) disable iff (rst)
-      gat_merge |-> merge_strb != 64'd0 && (merge_strb & lb_map_reg) == 64'd0);
+      gat_merge |-> merge_strb != 64'd0
+      && (merge_strb & (merge_hi_reg ? lb_map_hi_reg : lb_map_reg)) == 64'd0);
 
   // transaction shapes: a line burst from the line start, or one aligned element
   aw_shape :
