@@ -98,6 +98,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.contiguous_only = name == "random_faults_contiguous";
       test = t;
     end
+    "random_dense": begin
+      dvl_test_random_dense t = new();
+      test = t;
+    end
     "perf_stream", "perf_stream_misaligned", "perf_stream_4k": begin
       dvl_test_perf_stream t = new();
       t.misaligned = name == "perf_stream_misaligned";
@@ -125,6 +129,10 @@ function automatic dvl_test_base dvl_make_test(string name);
         t.classes.push_back(FAULT_CLASS_INDEX_ORDERED);
         t.classes.push_back(FAULT_CLASS_INDEX_UNORDERED);
       end else t.classes.push_back(FAULT_CLASS_UNIT);
+      test = t;
+    end
+    "falling_beat": begin
+      dvl_test_falling_beat t = new();
       test = t;
     end
     "sfence_walk": begin
