@@ -47,11 +47,10 @@ whether the covering test or run has passed.
        and the op is committed, never merge, and stop at the first error.
      - ``ni_order`` (strided load with element 0 missing the TLB, indexed
        load with repeated indices, SLVERR on a middle element, device order
-       and commit checked at the AXI port); ``ni_store`` for stores;
-       ``random_faults``
-     - ``ni_store`` passes; ``ni_order`` passes in the server build and
-       fails in the edge build, where a non-idempotent read reaches the port
-       before the writes of an older non-idempotent store
+       and commit checked at the AXI port); ``ni_error_beat`` and
+       ``falling_beat`` (an error beat holding several elements of a
+       non-idempotent load); ``ni_store`` for stores; ``random_faults``
+     - passes (server, edge)
    * - R4
      - A walk outstanding across a change of ASID or mode returns afterwards
        and is installed under the new address space.
@@ -168,8 +167,9 @@ whether the covering test or run has passed.
      - The elements of one request never go back to an earlier beat. An
        element in an earlier beat than its predecessor starts a new request,
        which may merge onto the same read.
-     - planned with strided and indexed access
-     - not built
+     - ``falling_beat`` (strided loads and stores falling through one line
+       with an error on one beat, ordinary and non-idempotent memory)
+     - passes (server, edge)
    * - S4
      - Whole-register ops ignore vl, so ``vs1r.v`` with vl = 0 and a resumed
        ``vl8re8.v`` with vstart = 64 and vl = 4 must still run in full.
