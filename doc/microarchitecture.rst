@@ -456,19 +456,30 @@ The fault point of an op is taken from the first item that faults:
      - ``elem`` plus the first valid entry (``elem`` for MISALIGN)
      - offset of that entry (``ofs`` for MISALIGN)
    * - error beat, byte map
-     - first active element with a byte in the beat
+     - first active element with a byte at or above ``wb_err_ofs``
      - its first byte
-   * - error beat, element map
-     - ``elem`` plus the first entry of the beat whose offset is at or above
-       ``wb_err_ofs``
+   * - error beat, element map, ``wb_err_single`` = 0
+     - ``elem`` plus the first entry of the beat
      - offset of that entry
+   * - error beat, element map, ``wb_err_single`` = 1
+     - ``elem`` plus the entry of the beat whose offset equals ``wb_err_ofs``
+     - ``wb_err_ofs``
 
-An element-map error item still writes the entries of its beat that come
-before the fault entry. For a line read ``wb_err_ofs`` is the beat start, so
-there are none, and for a single-element read they are elements that were
-read before the failing one. Once an op has faulted, its later items are
-drained without writes, the masked-off elements below k are filled when vma
-= 1, and the tail is left alone.
+An error item still writes the elements of its beat that come before the
+fault element. For a line read ``wb_err_ofs`` is the beat start, so there are
+none. For a single-element read they are the elements read before the failing
+one. A byte map is read in ascending offset, so they lie below
+``wb_err_ofs``. An element map is read in entry order, and with a negative
+stride or an index they can lie anywhere in the beat, so the fault entry is
+found by an exact offset match. The match is unique because a non-idempotent
+slot never holds two entries at one offset. Note that ``wb_err_single`` is
+tied low at the top until trk drives it, and an element-map single-element
+error is then named by the first entry at or above ``wb_err_ofs``, which is
+exact only when the failing read is the first one of its beat.
+
+Once an op has faulted, its later items are drained without writes, the
+masked-off elements below k are filled when vma = 1, and the tail is left
+alone.
 
 Segment deinterleave
 ~~~~~~~~~~~~~~~~~~~~
@@ -549,8 +560,8 @@ Store buffer
 
 ``dvl_stb`` takes the pass-2 lines of the oldest store from ``sp_*`` into a
 gather slot, reads the data rows behind the line over port D, and moves the
-assembled line into a line buffer, which holds the transaction being formed
-or written. Up to ``64 / ROW_BYTES + 1`` rows are in flight for one line.
+assembled line into a line buffer, which holds the transaction of one or two
+lines being formed or written. Up to ``64 / ROW_BYTES + 1`` rows are in flight for one line.
 The gather slot takes the next line as soon as the line buffer has taken the
 previous one, so the rows of the next transaction are read while the
 previous write waits for its B response.
@@ -580,8 +591,8 @@ The format and the element width are taken from the line (``sp_emap``,
 unit-stride segment store is generated as a strided op with an element map.
 
 A line buffer of a live, idempotent line holds its AW until the next line of
-the op is known. When the next line is live and on the same physical line,
-its elements join the transaction in element order up to the first one that
+the op is known. When the next line is live and on a physical line of the
+transaction, its elements join the transaction in element order up to the first one that
 writes a byte already in the buffer. A byte map joins whole or not at all. If
 every element joined, the gather slot is free for the line after it.
 Otherwise the gather slot keeps the rest of the run, starting at the
@@ -609,8 +620,8 @@ by entry for an element map.
      - segment gather: state, field pass, first segment and field, byte
        fields and window sources, assembled line
    * - ``lb_*``
-     - line buffer: strobes, data, first element and address, entries and
-       cursor for non-idempotent lines
+     - line buffer: strobes and data of one or two lines, first element and
+       address, entries and cursor for non-idempotent lines
    * - ``txn_*``
      - the write awaiting its B: age, first element and address, last flag
        and its lines (``st_wdone_*``)
@@ -642,10 +653,34 @@ reports the segment as vstart and the address of the first byte that field
 has in the failing transaction as tval. A run that is split at a repeated
 byte moves the segment and field on by the entries left behind.
 
-A segment that straddles a line boundary is written as two transactions,
-one per line, and ``st_aw_two`` is never set. An AXI error on the second
-part is reported with vstart at that segment after its first part has been
-written, which the specification allows only at a page boundary.
+A segment that runs past the end of its line into the next line of the same
+page is written with that line as one two-line transaction (``st_aw_two``),
+and it always starts a transaction. At the start of the first field pass,
+``dvl_stb_seg`` marks every line byte whose segment ends past the line, which
+is the case when its element start plus the bytes of its own and the later
+fields exceeds 64. The marked bytes are always the last elements of a run.
+
+When a run with marked bytes after unmarked ones moves into an empty line
+buffer, the buffer takes only the unmarked elements and the gather slot keeps
+the marked ones as the rest of the run, as it does after a repeated byte.
+The marked elements cannot join that transaction, so it is written first,
+and they then move alone into the line buffer, which now holds two lines.
+Runs on the first line join it while they repeat no byte. Runs on the second
+line join its upper half in element order up to the first repeated byte or
+the first element of a segment that runs into the line after. The burst has
+2 x BEATS beats, and its write response names the first line with
+``st_wdone_two`` set, so trk marks the trackers of both lines no-merge.
+
+Whether a run holds marked and unmarked bytes is registered, to keep it off
+``sp_ready``. The flags lag the run by one cycle and are cleared by a new
+line, which is safe because a segment line takes at least two field passes
+after the marks are set. The line buffer is 128 bytes of flops, and its beat
+counter covers both lines.
+
+A segment that straddles a 4 KB page is not marked. Each part is written with
+the transaction of its own line, so an AXI error on the second part is
+reported with vstart at that segment after its first part has been written,
+as the specification allows.
 
 Non-idempotent requests
 -----------------------
