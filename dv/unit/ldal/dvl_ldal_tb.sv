@@ -517,7 +517,7 @@ module dvl_ldal_tb #(
       0: mode = `DVL_MODE_STRIDE;
       1: mode = `DVL_MODE_IDXU;
       2: mode = `DVL_MODE_IDXO;
-      default: mode = nf > 0 ? `DVL_MODE_UNIT : `DVL_MODE_STRIDE;
+      default: mode = nf > 0 || $urandom_range(1) ? `DVL_MODE_UNIT : `DVL_MODE_STRIDE;
     endcase
     case ($urandom_range(
         7
