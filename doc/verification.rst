@@ -713,8 +713,22 @@ there.
 Not yet covered
 ---------------
 
-The runs listed in ``dv/tests/known_issues.txt`` fail on the design: masked
-unit-stride segment loads and stores, store segments that straddle a line
-boundary, the device order of non-idempotent accesses in the edge build, and
-one seed of the server gather-with-misses target. Line coverage, the cover
-points of the test plan and the formal proofs are not measured yet.
+The runs listed in ``dv/tests/known_issues.txt`` fail on the design. The
+random runs of both shipped builds and of the extremes fail mostly on the AW
+address check, because segment stores of every form are written as a
+different set of transactions than the join rule gives (one transaction too
+many ahead of a two-line transaction, or overlapping segments merged), while
+their scoreboard stays clean. The other listed runs are non-idempotent reads
+after an error response in the edge build and one seed of the server
+gather-with-misses target.
+
+The random tests map 4 KB pages in Sv39 under one ASID, and place their AXI
+errors on data lines only, so they make no walker access fault, superpage,
+Sv48 walk or ASID change (``walk_access``, ``superpage``, ``tlb_pages`` and
+``asid_switch`` drive these). They send
+SFENCE.VMA only after a random flush, once no op is in flight. Their masks
+keep 70% of the elements active, except in ``random_dense``, and a 2,000-op
+run traps often but trims only 3 to 9 fault-only-first loads.
+
+Line coverage, the cover points of the test plan and the formal proofs are
+not measured yet.
