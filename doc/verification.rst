@@ -443,7 +443,7 @@ load and store faults, an AXI error response and, except in
 ``random_dense`` also promises SLVERR and DECERR on reads and on writes
 (``axi.error`` counts all four) and each of the three kinds of mask. The
 thresholds follow from the counts of 2,000-op runs of ``random_faults`` in
-the edge build, in which the rarest promised kind, a trim, occurred 3 to 6
+the edge build, in which the rarest promised kind, a trim, occurred 3 to 10
 times. ``random_faults`` does not promise each error kind, because its
 eight error lines, each SLVERR or DECERR at random, gave no write DECERR in
 2,000 ops of seed 1005 and no read SLVERR in seed 1009, and that is why
@@ -728,7 +728,7 @@ Sv48 walk or ASID change (``walk_access``, ``superpage``, ``tlb_pages`` and
 ``asid_switch`` drive these). They send
 SFENCE.VMA only after a random flush, once no op is in flight. Their masks
 keep 70% of the elements active, except in ``random_dense``, and a 2,000-op
-run traps often but trims only 3 to 9 fault-only-first loads.
+run traps often but trims only 3 to 10 fault-only-first loads.
 
 Line coverage, the cover points of the test plan and the formal proofs are
 not measured yet.
