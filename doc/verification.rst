@@ -96,6 +96,13 @@ translation is caught even where the two pages hold the same bytes.
   ``AWCACHE`` 0011 for lines and 0000 for elements. A store must issue all
   of its transactions before it completes, and a squashed store none.
 
+The check was shown to fail on planted faults in a copy of the testbench whose
+memory model reported a wrong address to the monitor while serving the right
+data. With every 40th read address moved to the neighbouring page, the edge
+build's ``us_load`` (seed 2) and ``tlb_pages`` (seed 10) reported exactly the
+6 and 4 planted reads, and with every fifth write address moved up a line,
+``us_store`` (seed 4) reported all 26, each with a clean scoreboard.
+
 A walk requested in the cycle a fence is accepted counts as outstanding at the
 fence. Attribute table writes are not tracked as TLB flushes, because the
 attributes of a line are checked against the table as it stands. The monitor
@@ -268,6 +275,12 @@ reported but do not fail the target.
        unit-stride and segment loads and stores, all with commits held back.
        ``ni_store`` writes device memory with unit-stride, whole-register
        and mask stores alone, some with an SLVERR or DECERR
+   * - ``ni_first_miss``
+     - non-idempotent strided loads over 2 to 6 device pages (stride 4096,
+       or a little more), whose pages above the first are made resident by
+       one-element loads just before. The walker port must show that element
+       0 missed the TLB in every round, and that element 1 stayed resident
+       (no new walk of its page) in at least one
    * - ``attr_table``
      - attribute table writes between unit-stride loads and stores:
        no-load and no-store regions of sizes below 12, 12 to 30 and above
@@ -355,7 +368,7 @@ shipped builds, each against the reference model.
        error, and vstart resume
      - ``ff_resume``, ``ff_resume_seg`` and, against QEMU, ``cases``
    * - a non-idempotent strided load whose first element misses the TLB
-     - ``ni_order``
+     - ``ni_first_miss`` and ``ni_order``
    * - a non-idempotent indexed load with repeated indices
      - ``ni_order``
    * - a non-idempotent load with SLVERR on a middle element, device order
@@ -712,8 +725,14 @@ there.
 Not yet covered
 ---------------
 
-The runs listed in ``dv/tests/known_issues.txt`` fail on the design: masked
-unit-stride segment loads and stores, store segments that straddle a line
-boundary, the device order of non-idempotent accesses in the edge build, and
-one seed of the server gather-with-misses target. Line coverage, the cover
-points of the test plan and the formal proofs are not measured yet.
+The runs listed in ``dv/tests/known_issues.txt`` fail on the design. In several
+of them a segment store issues write transactions that break the joining rule
+of :doc:`interface` (one transaction more or fewer than the model, next to a
+segment that straddles a line), which only the AW address check sees, because
+the bytes written are right. The others are non-idempotent reads after an
+error response in the edge build, a server run that needs more cycles than
+its limit, and one seed of the server gather-with-misses target. No run has
+yet taken the address monitor's path for translations the TLB may still hold
+(``stale_reads`` is 0 in every run of the list), so that path is checked only
+by reading. Line coverage, the cover points of the test plan and the formal
+proofs are not measured yet.

@@ -1,11 +1,11 @@
-class dvl_am_load;
+class dvl_addr_load;
   dvl_uop op;
   dvl_ref_effects fx;
   int fence_seq;
   bit lingering;
 endclass
 
-class dvl_am_store;
+class dvl_addr_store;
   dvl_uop op;
   dvl_ref_effects fx;
   int next;
@@ -16,7 +16,7 @@ class dvl_am_store;
 endclass
 
 // a translation the tlb may hold, from a walk that no fence discarded
-class dvl_am_xlate;
+class dvl_addr_xlate;
   u64_t vpn;
   int level;
   u64_t pte;
@@ -24,7 +24,7 @@ class dvl_am_xlate;
   int removed_seq;
 endclass
 
-class dvl_am_walk;
+class dvl_addr_walk;
   u64_t vpn;
   bit [15:0] asid;
   int fence_seq;
@@ -42,12 +42,12 @@ class dvl_addr_monitor;
   int stale_reads;
   int writes;
 
-  dvl_am_load loads[$];
-  dvl_am_store stores[$];
+  dvl_addr_load loads[$];
+  dvl_addr_store stores[$];
   int line_count[u64_t];
 
-  dvl_am_walk walks[int];
-  dvl_am_xlate xlates[$];
+  dvl_addr_walk walks[int];
+  dvl_addr_xlate xlates[$];
   int fence_seq;
   int walks_discarded;
 
@@ -87,8 +87,8 @@ class dvl_addr_monitor;
   // issue side
 
   function void on_dispatch(dvl_uop op, dvl_ref_effects fx);
-    dvl_am_load load;
-    dvl_am_store store;
+    dvl_addr_load load;
+    dvl_addr_store store;
     if (op.store) begin
       store = new();
       store.op = op;
@@ -152,7 +152,7 @@ class dvl_addr_monitor;
   // translation side
 
   function void on_walk_request(int slot, u64_t vpn, bit [15:0] asid);
-    dvl_am_walk walk;
+    dvl_addr_walk walk;
     walk = new();
     walk.vpn = vpn;
     walk.asid = asid;
@@ -161,7 +161,7 @@ class dvl_addr_monitor;
   endfunction
 
   function void on_walk_response(int slot, bit [1:0] status, u64_t pte, int level);
-    dvl_am_xlate xlate;
+    dvl_addr_xlate xlate;
     if (!walks.exists(slot)) return;
     if (walks[slot].fence_seq != fence_seq) walks_discarded++;
     else if (status == 2'd0) begin
@@ -175,7 +175,7 @@ class dvl_addr_monitor;
     walks.delete(slot);
   endfunction
 
-  protected function bit covers(dvl_am_xlate xlate, u64_t vpn);
+  protected function bit covers(dvl_addr_xlate xlate, u64_t vpn);
     int shift;
     shift = 9 * xlate.level;
     return ((xlate.vpn ^ vpn) & 64'hf_ffff_ffff) >> shift == 0;
@@ -255,7 +255,7 @@ class dvl_addr_monitor;
   endfunction
 
   function void on_write(u64_t addr, int len, int size, bit [3:0] cache, longint cycle);
-    dvl_am_store owner;
+    dvl_addr_store owner;
     string what;
     writes++;
     what = $sformatf("addr=%h len=%0d size=%0d cache=%b cycle=%0d", addr, len, size, cache, cycle);

@@ -188,6 +188,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       else t.set = CHECK_SEGMENT;
       test = t;
     end
+    "ni_first_miss": begin
+      dvl_test_ni_first_miss t = new();
+      test = t;
+    end
     "drain_decerr": begin
       dvl_test_drain_decerr t = new();
       test = t;

@@ -220,3 +220,88 @@ class dvl_test_check_fault extends dvl_test_window_base;
     check_exact(env);
   endfunction
 endclass
+
+// walk requests per page, taken when the issue logic reaches this step
+class dvl_walk_snapshot extends dvl_action;
+  dvl_walk_ctl ctl;
+  u64_t pages[$];
+  int counts[$];
+
+  virtual function void apply(dvl_env env);
+    foreach (pages[n]) counts.push_back(ctl.requests.exists(pages[n]) ? ctl.requests[pages[n]] : 0);
+  endfunction
+endclass
+
+// non-idempotent strided loads whose element 0 misses the tlb while element 1 hits, so a read of
+// element 1 ahead of element 0 would break device order; the walker shows the miss and the hit
+class dvl_test_ni_first_miss extends dvl_test_fault_base;
+  dvl_walk_ctl ctl;
+  dvl_walk_snapshot marks[$];
+
+  virtual function void configure(dvl_env env);
+    dvl_walk_snapshot mark;
+    dvl_op_item item;
+    dvl_uop op;
+    u64_t va;
+    int pages;
+    int eb;
+    apply_plusargs();
+    setup(env);
+    dvl_attr_steps::region(env, 1, ni_pa, 22, 1, 0, 0, 1);
+    mild_backpressure(env);
+    env.knobs.commit_pct = 40;
+    env.knobs.ptw_lat_min = 30;
+    env.knobs.ptw_lat_max = 90;
+    ctl = new();
+    dvl_walk_ctl::current = ctl;
+
+    for (int round = 0; round < 16; round++) begin
+      eb = 1 << (round % 4);
+      pages = 2 + round % 5;
+      va = next_va;
+      for (int p = 0; p < pages; p++) pt.map(va + (u64_t'(p) << 12), ni_page(), 0, FLAGS_RW);
+      next_va = va + (u64_t'(pages + 1) << 12);
+
+      // elements 1 and up are made resident by loads of their pages
+      for (int p = 1; p < pages; p++) env.add(item_of(unit_op(0, 8 * eb, 8 * eb, 0, 1, 0, va + (u64_t'(p) << 12))));
+      mark = new();
+      mark.busy_ok = 1;
+      mark.ctl = ctl;
+      mark.pages.push_back(va >> 12);
+      mark.pages.push_back((va >> 12) + 1);
+      marks.push_back(mark);
+      item = new();
+      item.kind = ITEM_ACTION;
+      item.action = mark;
+      env.add(item);
+
+      op = unit_op(0, 8 * eb, 8 * eb, 3, pages, 0, va + u64_t'(eb * env.rng.range(0, 63)));
+      op.mop = 2'b10;
+      op.rs2 = 4096;
+      if (round % 3 == 2) op.rs2 = 4096 + u64_t'(eb * env.rng.range(1, 8));
+      env.add(item_of(op));
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    int missed;
+    int hit;
+    missed = 0;
+    hit = 0;
+    foreach (marks[n]) begin
+      if (marks[n].counts.size() != 2) begin
+        env.fail($sformatf("ni_first_miss: round %0d was never reached", n));
+        continue;
+      end
+      if (marks[n].counts[0] == 0 && ctl.requests.exists(marks[n].pages[0]) && ctl.requests[marks[n].pages[0]] > 0)
+        missed++;
+      else env.fail($sformatf("ni_first_miss: round %0d element 0 page %h did not miss the tlb", n,
+                              marks[n].pages[0] << 12));
+      if (marks[n].counts[1] > 0 && ctl.requests[marks[n].pages[1]] == marks[n].counts[1]) hit++;
+    end
+    $display("ni_first_miss: %0d of %0d rounds had element 0 miss, %0d with element 1 resident", missed,
+             marks.size(), hit);
+    if (hit == 0) env.fail("ni_first_miss: element 1 was never resident when its load ran");
+    if (env.ni.accesses == 0) env.fail("ni_first_miss: no access reached a non-idempotent region");
+  endfunction
+endclass
