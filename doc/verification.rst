@@ -726,13 +726,12 @@ there.
 Not yet covered
 ---------------
 
-The runs listed in ``dv/tests/known_issues.txt`` fail on the design. In several
-of them a segment store issues write transactions that break the joining rule
-of :doc:`interface` (one transaction more or fewer than the model, next to a
-segment that straddles a line), which only the AW address check sees, because
-the bytes written are right. The others are non-idempotent reads after an
-error response in the edge build, a server run that needs more cycles than
-its limit, and one seed of the server gather-with-misses target. No run has
+The runs listed in ``dv/tests/known_issues.txt`` fail on the design. All but
+one fail because a segment store issues write transactions that break the
+joining rule of :doc:`interface` (one transaction more or fewer than the
+model, next to a segment that straddles a line), which only the AW address
+check sees, because the bytes written are right. The other is one seed of the
+server gather-with-misses target. No run has
 yet taken the address monitor's path for translations the TLB may still hold
 (``stale_reads`` is 0 in every run of the list), so that path is checked only
 by reading. Line coverage, the cover points of the test plan and the formal
