@@ -653,10 +653,12 @@ the first element of a segment that runs into the line after. The burst has
 2 x BEATS beats, and its write response names the first line with
 ``st_wdone_two`` set, so trk marks the trackers of both lines no-merge.
 
-Whether a run holds marked and unmarked bytes is registered, to keep it off
-``sp_ready``. The flags lag the run by one cycle and are cleared by a new
-line, which is safe because a segment line takes at least two field passes
-after the marks are set. The line buffer is 128 bytes of flops, and its beat
+Whether a run holds marked and unmarked bytes, and where its marked
+elements start, are registered for the move into the line buffer, to keep
+them off ``sp_ready`` and the segment split. These registers lag the run by
+one cycle, and a new line clears the flags. This is safe because a segment
+line takes at least two field passes after the marks are set, and the line
+buffer is busy for more than a cycle after a split. The line buffer is 128 bytes of flops, and its beat
 counter covers both lines.
 
 A segment that straddles a 4 KB page is not marked. Each part is written with

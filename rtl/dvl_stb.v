@@ -393,11 +393,14 @@ module dvl_stb #(
   wire tail_any = |gat_tail;
   wire head_any = |gat_head;
 
-  // the move into the line buffer takes these flags registered, to keep them off sp_ready. they
-  // lag the run by a cycle, which a segment line never meets because its field passes take longer,
-  // and a new line clears them
+  // the move into the line buffer takes these flags and the tail start registered, to keep them off
+  // sp_ready and the segment split. they lag the run by a cycle, which a segment line never meets
+  // because its field passes take longer, and a new line clears the flags
   reg tail_any_reg;
   reg head_any_reg;
+  reg [2:0] tail_index_reg;
+  reg [5:0] tail_ofs_reg;
+  reg [5:0] tail_count_reg;
 
   // elements of the next run join the transaction while they are on its lines and write none of
   // its bytes, so the transaction waits until the next run is known. a run whose later element
@@ -428,22 +431,29 @@ module dvl_stb #(
     end
   end
 
-  // first element of the tail
-  wire [63:0] tail_first = gat_tail & (~gat_tail + 64'd1);
-  wire [RUN_MAX-1:0] ent_tail_first = gat_ent_tail & (~gat_ent_tail + {{RUN_MAX - 1{1'b0}}, 1'b1});
-  reg [5:0] tail_ofs;
-  reg [2:0] tail_index;
+  // first element of the tail, found by byte group and then by byte to keep the search shallow
+  function automatic [2:0] lowest_of_eight;
+    input [7:0] bits;
+    integer k;
+    begin
+      lowest_of_eight = 3'd0;
+      for (k = 7; k >= 0; k = k - 1) begin
+        if (bits[k]) lowest_of_eight = k[2:0];
+      end
+    end
+  endfunction
+
+  reg [7:0] tail_groups;
 
   always @* begin
-    tail_ofs   = 6'd0;
-    tail_index = 3'd0;
-    for (i = 0; i < 64; i = i + 1) begin
-      if (tail_first[i]) tail_ofs = i[5:0];
-    end
-    for (i = 0; i < RUN_MAX; i = i + 1) begin
-      if (ent_tail_first[i]) tail_index = i[2:0];
+    for (i = 0; i < 8; i = i + 1) begin
+      tail_groups[i] = |gat_tail[i*8+:8];
     end
   end
+
+  wire [2:0] tail_group = lowest_of_eight(tail_groups);
+  wire [5:0] tail_ofs = {tail_group, lowest_of_eight(gat_tail[tail_group*8+:8])};
+  wire [2:0] tail_index = lowest_of_eight(gat_ent_tail);
 
   wire [5:0] tail_bytes = tail_ofs - gat_vaddr_reg[5:0];
   wire [5:0] tail_count = gat_emap_reg ? {3'd0, tail_index - gat_ent_reg}
@@ -496,13 +506,14 @@ module dvl_stb #(
   wire gat_cut = gat_move && head_any_reg && tail_any_reg;
   assign gat_leave = (gat_move && !gat_cut) || (gat_merge && join_all_reg);
 
-  // the part of the run left in the gather slot
+  // the part of the run left in the gather slot. a cut needs an empty line buffer and a split a
+  // full one, so the buffer state picks the source and keeps gat_move off the segment split
   wire gat_rest = gat_split || gat_cut;
-  wire [2:0] left_index = gat_cut ? tail_index : rest_index_reg;
-  wire [5:0] left_ofs = gat_cut ? tail_ofs : rest_ofs_reg;
-  wire [5:0] left_count = gat_cut ? tail_count : rest_count_reg;
-  wire [63:0] taken_strb = gat_cut ? gat_head : merge_strb_reg;
-  wire [RUN_MAX-1:0] taken_ent = gat_cut ? gat_ent_valid_reg & ~gat_ent_tail : join_ent_reg;
+  wire [2:0] left_index = lb_valid_reg ? rest_index_reg : tail_index_reg;
+  wire [5:0] left_ofs = lb_valid_reg ? rest_ofs_reg : tail_ofs_reg;
+  wire [5:0] left_count = lb_valid_reg ? rest_count_reg : tail_count_reg;
+  wire [63:0] taken_strb = lb_valid_reg ? merge_strb_reg : gat_head;
+  wire [RUN_MAX-1:0] taken_ent = lb_valid_reg ? join_ent_reg : gat_ent_valid_reg & ~gat_ent_tail;
 
   // element bytes at the cursor
   reg [7:0] eew_ones;
@@ -828,6 +839,9 @@ module dvl_stb #(
     end
 
     head_any_reg <= head_any;
+    tail_index_reg <= tail_index;
+    tail_ofs_reg <= tail_ofs;
+    tail_count_reg <= tail_count;
     join_reg <= join_now;
     join_all_reg <= join_all_now;
     join_ent_reg <= join_ent;
