@@ -85,6 +85,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.stores_only = name == "ni_store";
       test = t;
     end
+    "ni_error_beat": begin
+      dvl_test_ni_error_beat t = new();
+      test = t;
+    end
     "decerr_reload": begin
       dvl_test_decerr_reload t = new();
       test = t;
@@ -175,6 +179,13 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_flush_storm t = new();
       t.contiguous_only = name == "flush_contiguous";
       t.no_segment = name == "flush_unsegmented";
+      test = t;
+    end
+    "seg_boundary", "whole_mask_boundary", "seg_straddle_second": begin
+      dvl_test_check_fault t = new();
+      if (name == "whole_mask_boundary") t.set = CHECK_WHOLE_MASK;
+      else if (name == "seg_straddle_second") t.set = CHECK_STRADDLE;
+      else t.set = CHECK_SEGMENT;
       test = t;
     end
     "drain_decerr": begin
