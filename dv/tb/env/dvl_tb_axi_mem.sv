@@ -109,6 +109,20 @@ module dvl_tb_axi_mem
     env.post(e);
   endfunction
 
+  function automatic void post_address(dvl_event_kind_e kind, u64_t addr, int len, int size, bit [3:0] cache,
+                                       int id);
+    dvl_event e;
+    e = new();
+    e.kind = kind;
+    e.cycle = longint'(cycle);
+    e.pa = addr;
+    e.len = len;
+    e.size = size;
+    e.cache = cache;
+    e.id = id;
+    env.post(e);
+  endfunction
+
   // accesses to regions the attribute table marks non-idempotent go to the device-order check
   function automatic void log_device(u64_t addr, int len, int size, bit [3:0] cache, int id, bit write);
     dvl_event e;
@@ -184,7 +198,7 @@ module dvl_tb_axi_mem
     log_device(b.addr, b.len, b.size, m_axi_arcache, b.id, 0);
     reads.push_back(b);
     env.reads_served++;
-    post(EV_AXI_READ, b.addr & ~u64_t'(63), b.id, 8'd0);
+    post_address(EV_AXI_READ, b.addr, b.len, b.size, m_axi_arcache, b.id);
   endfunction
 
   function automatic bit beat_ready(dvl_rd_burst b);
@@ -214,9 +228,12 @@ module dvl_tb_axi_mem
       env.r_beats++;
       if (env.r_first_cycle < 0) env.r_first_cycle = longint'(cycle);
       env.r_last_cycle = longint'(cycle);
+      if (current.resp[current.beat] == 2'b10) env.r_slverr++;
+      if (current.resp[current.beat] == 2'b11) env.r_decerr++;
       current.beat++;
       if (current.beat > current.len) begin
         foreach (reads[i]) if (reads[i] == current) begin
+          if (i > 0) env.r_reordered++;
           reads.delete(i);
           break;
         end
@@ -233,6 +250,9 @@ module dvl_tb_axi_mem
       foreach (reads[i]) if (next == null && beat_ready(reads[i])) next = reads[i];
     end else if (!env.rng.chance(env.knobs.r_valid_pct)) begin
       next = null;
+      foreach (reads[i]) if (next == null && beat_ready(reads[i])) next = reads[i];
+      if (next != null) env.r_held++;
+      next = null;
     end else if (current != null && !env.knobs.rd_interleave) begin
       if (beat_ready(current)) next = current;
     end else begin
@@ -248,7 +268,10 @@ module dvl_tb_axi_mem
         end
       end
     end
-    if (next != null) present_beat(next);
+    if (next != null) begin
+      foreach (reads[i]) if (reads[i] != next && reads[i].beat > 0) env.r_interleaved++;
+      present_beat(next);
+    end
   endfunction
 
   // writes: a burst is performed when its last beat arrives, and not at all on an error
@@ -310,6 +333,7 @@ module dvl_tb_axi_mem
       aw_len.push_back(int'(m_axi_awlen));
       aw_size.push_back(int'(m_axi_awsize));
       log_device(u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0, 1);
+      post_address(EV_AXI_AW, u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0);
       if (m_axi_awburst != 2'b01)
         env.fail($sformatf("cycle %0d: write burst type %0d at %h", cycle, m_axi_awburst, m_axi_awaddr));
     end
@@ -326,16 +350,19 @@ module dvl_tb_axi_mem
 
     // b
     if (bvalid_q && m_axi_bready) begin
+      if (b_resp[0] == 2'b10) env.b_slverr++;
+      if (b_resp[0] == 2'b11) env.b_decerr++;
       void'(b_id.pop_front());
       void'(b_resp.pop_front());
       void'(b_due.pop_front());
       bvalid_q = 0;
     end
-    if (!bvalid_q && b_due.size() > 0 && b_due[0] <= longint'(cycle) + 1 &&
-        env.rng.chance(env.knobs.b_valid_pct)) begin
-      bvalid_q = 1;
-      m_axi_bid <= AXI_ID_W'(b_id[0]);
-      m_axi_bresp <= b_resp[0];
+    if (!bvalid_q && b_due.size() > 0 && b_due[0] <= longint'(cycle) + 1) begin
+      if (env.rng.chance(env.knobs.b_valid_pct)) begin
+        bvalid_q = 1;
+        m_axi_bid <= AXI_ID_W'(b_id[0]);
+        m_axi_bresp <= b_resp[0];
+      end else env.b_held++;
     end
   endfunction
 
