@@ -351,6 +351,44 @@ element per cycle against a port limit of 0.25 lines per cycle (four beats a
 line). The gather performance test (seed 1) measures 1.00 elements per
 cycle in the server build and 0.24 in the edge build.
 
+Translation misses
+------------------
+
+Every load request takes a park queue entry when it enters T1 and gives
+it back when T2 lets it go. A request that misses in T2 keeps its entry
+and parks in one of three ways:
+
+* it joins a walk slot that already holds its page, and waits for that
+  walk;
+* it takes a free walk slot, and waits for that walk (a store request in T2
+  of the same cycle takes the first free slot, and shares it when the page
+  is the same);
+* it finds no free slot, and waits for one.
+
+A walk slot presents its request to the walker in the cycle after T2. The
+response is taken into the fill stage (F1), which writes the TLB array at
+the end of its cycle and frees the slot.
+
+The requests waiting on a walk, and every request waiting for a free slot,
+are woken by the walk response in the cycle it arrives, one cycle ahead of
+F1. F1 wakes them again, which catches a request that parked in the
+response cycle. A woken request leaves in the next cycle at the earliest,
+so its T1 lookup comes after the array write. When it leaves while F1
+still holds its walk and that walk faulted, the fault is passed to it with
+the release, so it takes the fault in T2 without a second walk. Requests
+that wait for a free slot leave ahead of every other ready request, which
+lets a slot freed by F1 be taken again by the T2 two cycles later. Under a
+steady stream of misses a slot therefore starts a walk every L + 4 cycles,
+where L is the walker's latency from request to response. With one
+element in 16 missing behind a 40-cycle walk, the gather test
+(``perf_gather_miss``, ``make perf``) measures 0.644 elements per cycle
+(seed 1) and 0.659 (seed 2) in the server build and 0.234 (seed 1) in the
+edge build.
+
+A request whose T1 lookup falls in a cycle in which the array is written
+(a fill, an sfence.vma or a flush) is parked ready in T2 and goes through
+T1 again, because its hit may name an entry that was just replaced.
+
 Tracker match
 -------------
 

@@ -805,6 +805,8 @@ module dvl_tlb #(
       .release_dead(release_dead),
       .release_fault(release_fault),
       .release_fault_page(release_fault_page),
+      .walk_rsp_valid(rsp_take),
+      .walk_rsp_id(m_ptw_rsp_id),
       .walk_event_valid(f1_valid_reg),
       .walk_event_id(f1_id_reg),
       .walk_event_fault(f1_fault),

@@ -51,6 +51,8 @@ module dvl_tlb_park #(
     output                  release_fault_page,
 
     // wake-up events
+    input                walk_rsp_valid,
+    input [  WALK_W-1:0] walk_rsp_id,
     input                walk_event_valid,
     input [  WALK_W-1:0] walk_event_id,
     input                walk_event_fault,
@@ -70,6 +72,7 @@ module dvl_tlb_park #(
   reg     [           NPARK-1:0] ready_reg;
   reg     [           NPARK-1:0] dead_reg;
   reg     [           NPARK-1:0] wait_walk_reg;
+  reg     [           NPARK-1:0] walk_filling_reg;
   reg     [    NPARK*WALK_W-1:0] walk_id_reg;
   reg     [           NPARK-1:0] wait_slot_reg;
   reg     [  NPARK*SQ_DEPTH-1:0] sig_mask_reg;
@@ -85,32 +88,48 @@ module dvl_tlb_park #(
   // free entry and release choice
   reg     [          PARK_W-1:0] free_index;
   reg     [          PARK_W-1:0] pick_index;
+  wire    [           NPARK-1:0] release_ready;
+  wire    [           NPARK-1:0] release_slot_wait;
+  wire    [           NPARK-1:0] release_pool;
   integer                        i;
+
+  // A request that waits for a walk slot is released first, so that a slot freed by a walk
+  // response is taken again as early as possible.
+  assign release_ready = parked_reg & ready_reg;
+  assign release_slot_wait = release_ready & wait_slot_reg;
+  assign release_pool = (|release_slot_wait) ? release_slot_wait : release_ready;
 
   always @* begin
     free_index = {PARK_W{1'b0}};
     pick_index = {PARK_W{1'b0}};
     for (i = NPARK - 1; i >= 0; i = i - 1) begin
       if (!own_reg[i]) free_index = i[PARK_W-1:0];
-      if (parked_reg[i] && ready_reg[i]) pick_index = i[PARK_W-1:0];
+      if (release_pool[i]) pick_index = i[PARK_W-1:0];
     end
   end
 
   assign alloc_ok = !(&own_reg);
   assign alloc_index = free_index;
-  assign release_valid = |(parked_reg & ready_reg);
+  assign release_valid = |release_ready;
   assign release_index = pick_index;
   assign release_age = age_reg[pick_index*AGE_W+:AGE_W];
   assign release_kind = kind_reg[pick_index*`DVL_REQ_W+:`DVL_REQ_W];
   assign release_vaddr = vaddr_reg[pick_index*64+:64];
   assign release_slot = slot_reg[pick_index*SLOT_W+:SLOT_W];
   assign release_dead = dead_reg[pick_index];
-  assign release_fault = fault_reg[pick_index];
-  assign release_fault_page = fault_page_reg[pick_index];
+
+  // An entry woken by its walk response can leave while the response is still in the fill
+  // stage, so a fault reported there is forwarded to the release.
+  wire release_walk_fault = walk_filling_reg[pick_index] && walk_event_valid && walk_event_fault;
+
+  assign release_fault = fault_reg[pick_index] || release_walk_fault;
+  assign release_fault_page = fault_reg[pick_index] ? fault_page_reg[pick_index] : walk_event_page;
+
   assign busy = |own_reg;
 
   // entry state
   reg [NPARK-1:0] kill;
+  reg [NPARK-1:0] rsp_wake;
   reg [NPARK-1:0] wake;
   integer e;
   integer we;
@@ -119,8 +138,10 @@ module dvl_tlb_park #(
     for (we = 0; we < NPARK; we = we + 1) begin
       kill[we] = (flush_valid && age_younger(age_reg[we*AGE_W+:AGE_W], flush_age)) ||
           (cancel_valid && (cancel_age == age_reg[we*AGE_W+:AGE_W]));
-      wake[we] = (wait_walk_reg[we] && walk_event_valid && (walk_id_reg[we*WALK_W+:WALK_W] == walk_event_id))
-          || (wait_slot_reg[we] && walk_event_valid)
+      rsp_wake[we] = wait_walk_reg[we] && walk_rsp_valid && (walk_id_reg[we*WALK_W+:WALK_W] == walk_rsp_id);
+      wake[we] = rsp_wake[we]
+          || (wait_walk_reg[we] && walk_event_valid && (walk_id_reg[we*WALK_W+:WALK_W] == walk_event_id))
+          || (wait_slot_reg[we] && (walk_rsp_valid || walk_event_valid))
           || ((sig_mask_reg[we*SQ_DEPTH+:SQ_DEPTH] & ~sq_sig_valid) != {SQ_DEPTH{1'b0}})
           || (ni_reg[we] && (slot_reg[we*SLOT_W+:SLOT_W] == slot_head) && commit_any
               && !age_younger(age_reg[we*AGE_W+:AGE_W], commit_age));
@@ -134,24 +155,28 @@ module dvl_tlb_park #(
       ready_reg <= {NPARK{1'b0}};
       dead_reg <= {NPARK{1'b0}};
       wait_walk_reg <= {NPARK{1'b0}};
+      walk_filling_reg <= {NPARK{1'b0}};
       wait_slot_reg <= {NPARK{1'b0}};
       sig_mask_reg <= {NPARK * SQ_DEPTH{1'b0}};
       ni_reg <= {NPARK{1'b0}};
       fault_reg <= {NPARK{1'b0}};
       fault_page_reg <= {NPARK{1'b0}};
     end else begin
+      walk_filling_reg <= parked_reg & ~ready_reg & rsp_wake;
+
       for (e = 0; e < NPARK; e = e + 1) begin
         if (parked_reg[e] && kill[e]) begin
           dead_reg[e]  <= 1'b1;
           ready_reg[e] <= 1'b1;
         end
-        if (parked_reg[e] && !ready_reg[e]) begin
-          if (wake[e]) ready_reg[e] <= 1'b1;
-          if (wait_walk_reg[e] && walk_event_valid && (walk_id_reg[e*WALK_W+:WALK_W] == walk_event_id)
-              && walk_event_fault) begin
-            fault_reg[e] <= 1'b1;
-            fault_page_reg[e] <= walk_event_page;
-          end
+        if (parked_reg[e] && !ready_reg[e] && wake[e]) begin
+          ready_reg[e] <= 1'b1;
+        end
+        // the walk slot can serve another walk while an entry woken earlier still waits to leave
+        if (parked_reg[e] && wait_walk_reg[e] && (!ready_reg[e] || walk_filling_reg[e]) && walk_event_valid
+            && (walk_id_reg[e*WALK_W+:WALK_W] == walk_event_id) && walk_event_fault) begin
+          fault_reg[e] <= 1'b1;
+          fault_page_reg[e] <= walk_event_page;
         end
       end
 
