@@ -127,7 +127,8 @@ Channels
        data. ``wb_beat_last`` marks the last item of a slot, after which
        trk advances the head and releases the buffer reference. An item with
        ``wb_err`` covers the line offsets from ``wb_err_ofs`` to the end of
-       its beat
+       its beat, except that with ``wb_err_single`` it is the item of a
+       failing single-element read and ``wb_err_ofs`` names that element
    * - ``cancel_*``
      - ldal to agen, tlb, trk
      - pulse, one cycle after the head takes the first faulting item of op
@@ -510,10 +511,7 @@ one. A byte map is read in ascending offset, so they lie below
 ``wb_err_ofs``. An element map is read in entry order, and with a negative
 stride or an index they can lie anywhere in the beat, so the fault entry is
 found by an exact offset match. The match is unique because a non-idempotent
-slot never holds two entries at one offset. Note that ``wb_err_single`` is
-tied low at the top until trk drives it, and an element-map single-element
-error is then named by the first entry at or above ``wb_err_ofs``, which is
-exact only when the failing read is the first one of its beat.
+slot never holds two entries at one offset.
 
 Once an op has faulted, its later items are drained without writes, the
 masked-off elements below k are filled when vma = 1, and the tail is left
@@ -744,7 +742,8 @@ every response. A beat is marked arrived once an element of a later beat
 has been read, and every beat once the slot stops. The slot stops after its
 last element or at the first error response. The error bit is then set on
 the beat of the failing element and every later beat, and ``wb_err_ofs`` of
-the failing beat's item names the failing element's line offset. Line reads
+the failing beat's item names the failing element's line offset, with
+``wb_err_single`` set on that item only. Line reads
 wait while the sequencer has a request for the shared AR skid.
 
 Elements are taken in map order: element starts of the byte mask in

@@ -332,6 +332,7 @@ module dvl_top #(
   wire [    `DVL_CAUSE_W-1:0] wb_cause;
   wire [          BEAT_W-1:0] wb_beat;
   wire [                 5:0] wb_err_ofs;
+  wire                        wb_err_single;
   wire                        wb_beat_last;
   wire [      AXI_DATA_W-1:0] wb_data;
   wire                        wb_pl_last;
@@ -838,6 +839,7 @@ module dvl_top #(
       .wb_cause(wb_cause),
       .wb_beat(wb_beat),
       .wb_err_ofs(wb_err_ofs),
+      .wb_err_single(wb_err_single),
       .wb_beat_last(wb_beat_last),
       .wb_data(wb_data),
       .wb_pl_last(wb_pl_last),
@@ -894,8 +896,7 @@ module dvl_top #(
       .wb_cause(wb_cause),
       .wb_beat(wb_beat),
       .wb_err_ofs(wb_err_ofs),
-      // trk does not yet mark single-element error beats, so they are named by offset alone
-      .wb_err_single(1'b0),
+      .wb_err_single(wb_err_single),
       .wb_beat_last(wb_beat_last),
       .wb_data(wb_data),
       .wb_pl_last(wb_pl_last),

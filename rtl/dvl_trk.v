@@ -77,6 +77,7 @@ module dvl_trk #(
     wb_cause,
     wb_beat,
     wb_err_ofs,
+    wb_err_single,
     wb_beat_last,
     wb_data,
     wb_pl_last,
@@ -165,6 +166,7 @@ module dvl_trk #(
   output [`DVL_CAUSE_W-1:0] wb_cause;
   output [BEAT_W-1:0] wb_beat;
   output [5:0] wb_err_ofs;
+  output wb_err_single;
   output wb_beat_last;
   output [AXI_DATA_W-1:0] wb_data;
   output wb_pl_last;
@@ -272,6 +274,7 @@ module dvl_trk #(
   wire ni_err_here = ni_err_held_reg && (consume_buf == ni_err_buf_reg) && err_same_beat;
 
   assign wb_err_ofs = ni_err_here ? ni_err_ofs_reg : beat_start;
+  assign wb_err_single = ni_err_here && wb_err;
 
   always @(posedge clk) begin
     if (rst) begin

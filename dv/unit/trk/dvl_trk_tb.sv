@@ -81,6 +81,7 @@ module dvl_trk_tb #(
   logic [`DVL_CAUSE_W-1:0] wb_cause;
   logic [      BEAT_W-1:0] wb_beat;
   logic [             5:0] wb_err_ofs;
+  logic                    wb_err_single;
   logic                    wb_beat_last;
   logic [  AXI_DATA_W-1:0] wb_data;
   logic                    wb_pl_last;
@@ -164,6 +165,7 @@ module dvl_trk_tb #(
       .wb_cause(wb_cause),
       .wb_beat(wb_beat),
       .wb_err_ofs(wb_err_ofs),
+      .wb_err_single(wb_err_single),
       .wb_beat_last(wb_beat_last),
       .wb_data(wb_data),
       .wb_pl_last(wb_pl_last),
@@ -526,6 +528,9 @@ module dvl_trk_tb #(
     if (wb_err !== (beat >= err_beat)) fail($sformatf("slot %0d beat %0d error bit %0d, first error in beat %0d", seq_head, beat, wb_err, err_beat));
     if (beat == err_beat && int'(wb_err_ofs) != s.elem_ofs[s.err_elem])
       fail($sformatf("slot %0d error offset %0d, expected %0d", seq_head, wb_err_ofs, s.elem_ofs[s.err_elem]));
+    if (wb_err_single !== (beat == err_beat))
+      fail($sformatf("slot %0d beat %0d single-element error %0d, first error in beat %0d", seq_head, beat,
+                     wb_err_single, err_beat));
     foreach (s.elem_ofs[e]) begin
       if (beat_of(s.elem_ofs[e]) != beat || (s.err_elem >= 0 && e >= s.err_elem)) continue;
       if (e >= s.elem_serial.size()) begin
@@ -588,6 +593,7 @@ module dvl_trk_tb #(
 
     if (wb_fill != `DVL_FILL_LIVE) begin
       if (!wb_beat_last) fail($sformatf("slot %0d dead, fault or end item without beat_last", seq_head));
+      if (wb_err_single !== 1'b0) fail($sformatf("slot %0d dead, fault or end item marked single-element error", seq_head));
       if (wb_fill == `DVL_FILL_FAULT && wb_cause !== s.cause)
         fail($sformatf("slot %0d cause %0d, sent %0d", seq_head, wb_cause, s.cause));
       if (wb_fill == `DVL_FILL_FAULT) faults_seen++;
@@ -626,6 +632,7 @@ module dvl_trk_tb #(
       if (reads[serial].arrive_time[list[k]] < 0 || reads[serial].arrive_time[list[k]] >= cyc)
         fail($sformatf("slot %0d beat %0d written back before it arrived", seq_head, list[k]));
       if (wb_err !== reads[serial].err[list[k]]) fail($sformatf("slot %0d beat %0d error bit %0d", seq_head, list[k], wb_err));
+      if (wb_err_single !== 1'b0) fail($sformatf("slot %0d beat %0d of a line read marked single-element error", seq_head, list[k]));
       if (wb_err) err_items++;
       if (k > 0 && serial != s.serial) fail($sformatf("slot %0d beats from two reads", seq_head));
       if (k == 0) begin
