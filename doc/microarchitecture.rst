@@ -378,8 +378,10 @@ so its T1 lookup comes after the array write. When it leaves while F1
 still holds its walk and that walk faulted, the fault is passed to it with
 the release, so it takes the fault in T2 without a second walk. Requests
 that wait for a free slot leave ahead of every other ready request, which
-lets a slot freed by F1 be taken again by the T2 two cycles later. Under a
-steady stream of misses a slot therefore starts a walk every L + 4 cycles,
+lets a slot freed by F1 be taken again by the T2 two cycles later. Among
+ready requests of one kind the lowest park entry leaves first, not the
+oldest, so a waiter for a slot can lose a freed slot to a younger one more
+than once. Under a steady stream of misses a slot therefore starts a walk every L + 4 cycles,
 where L is the walker's latency from request to response. With one
 element in 16 missing behind a 40-cycle walk, the gather test
 (``perf_gather_miss``, ``make perf``) measures 0.644 elements per cycle
