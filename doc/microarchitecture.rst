@@ -127,7 +127,8 @@ Channels
        data. ``wb_beat_last`` marks the last item of a slot, after which
        trk advances the head and releases the buffer reference. An item with
        ``wb_err`` covers the line offsets from ``wb_err_ofs`` to the end of
-       its beat
+       its beat, except that with ``wb_err_single`` it is the item of a
+       failing single-element read and ``wb_err_ofs`` names that element
    * - ``cancel_*``
      - ldal to agen, tlb, trk
      - pulse, one cycle after the head takes the first faulting item of op
@@ -351,6 +352,46 @@ element per cycle against a port limit of 0.25 lines per cycle (four beats a
 line). The gather performance test (seed 1) measures 1.00 elements per
 cycle in the server build and 0.24 in the edge build.
 
+Translation misses
+------------------
+
+Every load request takes a park queue entry when it enters T1 and gives
+it back when T2 lets it go. A request that misses in T2 keeps its entry
+and parks in one of three ways:
+
+* it joins a walk slot that already holds its page, and waits for that
+  walk;
+* it takes a free walk slot, and waits for that walk (a store request in T2
+  of the same cycle takes the first free slot, and shares it when the page
+  is the same);
+* it finds no free slot, and waits for one.
+
+A walk slot presents its request to the walker in the cycle after T2. The
+response is taken into the fill stage (F1), which writes the TLB array at
+the end of its cycle and frees the slot.
+
+The requests waiting on a walk, and every request waiting for a free slot,
+are woken by the walk response in the cycle it arrives, one cycle ahead of
+F1. F1 wakes them again, which catches a request that parked in the
+response cycle. A woken request leaves in the next cycle at the earliest,
+so its T1 lookup comes after the array write. When it leaves while F1
+still holds its walk and that walk faulted, the fault is passed to it with
+the release, so it takes the fault in T2 without a second walk. Requests
+that wait for a free slot leave ahead of every other ready request, which
+lets a slot freed by F1 be taken again by the T2 two cycles later. Among
+ready requests of one kind the lowest park entry leaves first, not the
+oldest, so a waiter for a slot can lose a freed slot to a younger one more
+than once. Under a steady stream of misses a slot therefore starts a walk every L + 4 cycles,
+where L is the walker's latency from request to response. With one
+element in 16 missing behind a 40-cycle walk, the gather test
+(``perf_gather_miss``, ``make perf``) measures 0.644 elements per cycle
+(seed 1) and 0.659 (seed 2) in the server build and 0.234 (seed 1) in the
+edge build.
+
+A request whose T1 lookup falls in a cycle in which the array is written
+(a fill, an sfence.vma or a flush) is parked ready in T2 and goes through
+T1 again, because its hit may name an entry that was just replaced.
+
 Tracker match
 -------------
 
@@ -472,10 +513,7 @@ one. A byte map is read in ascending offset, so they lie below
 ``wb_err_ofs``. An element map is read in entry order, and with a negative
 stride or an index they can lie anywhere in the beat, so the fault entry is
 found by an exact offset match. The match is unique because a non-idempotent
-slot never holds two entries at one offset. Note that ``wb_err_single`` is
-tied low at the top until trk drives it, and an element-map single-element
-error is then named by the first entry at or above ``wb_err_ofs``, which is
-exact only when the failing read is the first one of its beat.
+slot never holds two entries at one offset.
 
 Once an op has faulted, its later items are drained without writes, the
 masked-off elements below k are filled when vma = 1, and the tail is left
@@ -708,7 +746,8 @@ every response. A beat is marked arrived once an element of a later beat
 has been read, and every beat once the slot stops. The slot stops after its
 last element or at the first error response. The error bit is then set on
 the beat of the failing element and every later beat, and ``wb_err_ofs`` of
-the failing beat's item names the failing element's line offset. Line reads
+the failing beat's item names the failing element's line offset, with
+``wb_err_single`` set on that item only. Line reads
 wait while the sequencer has a request for the shared AR skid.
 
 Elements are taken in map order: element starts of the byte mask in
