@@ -671,6 +671,10 @@ the first element of a segment that runs into the line after. The burst has
 2 x BEATS beats, and its write response names the first line with
 ``st_wdone_two`` set, so trk marks the trackers of both lines no-merge.
 
+The line buffer takes a segment run as known only after its marks are set,
+and the join decision counts only from the cycle after, because a marked
+element can stop a join that the unmarked run would allow.
+
 Whether a run holds marked and unmarked bytes, and where its marked
 elements start, are registered for the move into the line buffer, to keep
 them off ``sp_ready`` and the segment split. These registers lag the run by

@@ -336,6 +336,7 @@ module dvl_stb #(
   wire rows_done = gat_got_reg == gat_need_reg;
   wire seg_done;
   wire [63:0] seg_fwd;
+  wire seg_marked;
   wire gat_done = gat_valid_reg && rows_done && (!gat_seg_reg || seg_done);
 
   // line assembly, each line byte taken from its source byte in the window
@@ -498,7 +499,10 @@ module dvl_stb #(
 
   wire gat_join = join_fresh_reg && join_reg;
   wire [63:0] merge_strb = merge_strb_reg;
-  wire lb_next_known = lb_last_reg || lb_ni_reg || (gat_valid_reg && join_fresh_reg && !join_reg);
+  // a segment run is known only once its straddle marks are set, because they can stop a join
+  wire gat_known = !seg_fwd_line || seg_marked;
+  wire lb_next_known = lb_last_reg || lb_ni_reg
+      || (gat_valid_reg && gat_known && join_fresh_reg && !join_reg);
 
   wire gat_move = gat_done && !lb_valid_reg;
   wire gat_merge = gat_done && gat_join;
@@ -709,7 +713,8 @@ module dvl_stb #(
       .done(seg_done),
       .segment(seg_segment),
       .field(seg_field),
-      .fwd(seg_fwd)
+      .fwd(seg_fwd),
+      .marked(seg_marked)
   );
 
   wire [511:0] gat_data = gat_seg_reg ? seg_data : line_data;
@@ -735,7 +740,8 @@ module dvl_stb #(
       tail_any_reg <= !sp_take && tail_any;
 
       join_fresh_reg <= !(sp_take || gat_move || gat_leave || gat_split || gat_squash || cpl_set
-          || lb_squash || lb_done_live || lb_close || aw_take || w_take);
+          || lb_squash || lb_done_live || lb_close || aw_take || w_take
+          || (seg_pass_load && !seg_marked));
 
       // row reads in flight, the held request included
       case ({

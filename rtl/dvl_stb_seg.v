@@ -51,7 +51,8 @@ module dvl_stb_seg #(
     done,
     segment,
     field,
-    fwd
+    fwd,
+    marked
 );
 
   `include "dvl_params.vh"
@@ -109,8 +110,9 @@ module dvl_stb_seg #(
   output [VL_W-1:0] segment;
   output [2:0] field;
 
-  // line bytes whose segment runs on past the line end
+  // line bytes whose segment runs on past the line end, valid once marked
   output [63:0] fwd;
+  output marked;
 
   integer i;
 
@@ -177,6 +179,7 @@ module dvl_stb_seg #(
   reg [64*3-1:0] byte_field_reg;
   reg [511:0] data_reg;
   reg [63:0] fwd_reg;
+  reg marked_reg;
 
   // segment of the first active element
   wire [VL_W+SHIFT:0] elem_product = {{SHIFT + 1{1'b0}}, elem} * {{VL_W{1'b0}}, reciprocal(nf)};
@@ -246,6 +249,7 @@ module dvl_stb_seg #(
   end
 
   assign fwd = fwd_reg;
+  assign marked = marked_reg;
 
   // a split run moves the first element forward within the run
   wire [6:0] split_step = {4'd0, field_reg} + {1'b0, split_count};
@@ -255,9 +259,11 @@ module dvl_stb_seg #(
     if (rst) begin
       state_reg <= ST_IDLE;
       pass_wait_reg <= 1'b0;
+      marked_reg <= 1'b0;
     end else if (start) begin
       state_reg <= ST_DIVIDE;
       pass_wait_reg <= 1'b0;
+      marked_reg <= 1'b0;
     end else if (stop) begin
       state_reg <= ST_IDLE;
       pass_wait_reg <= 1'b0;
@@ -267,6 +273,7 @@ module dvl_stb_seg #(
         ST_MAP: state_reg <= ST_PASS;
         ST_PASS: begin
           if (pass_load) pass_wait_reg <= 1'b1;
+          if (pass_load && pass_reg == 3'd0) marked_reg <= 1'b1;
           if (pass_end) begin
             pass_wait_reg <= 1'b0;
             if (pass_reg == nf) state_reg <= ST_DONE;
