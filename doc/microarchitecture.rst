@@ -631,7 +631,8 @@ unit-stride segment store is generated as a strided op with an element map.
 A line buffer of a live, idempotent line holds its AW until the next line of
 the op is known. When the next line is live and on a physical line of the
 transaction, its elements join the transaction in element order up to the first one that
-writes a byte already in the buffer. A byte map joins whole or not at all. If
+writes a byte already in the buffer (for a segment store, up to the first
+segment that does). A byte map joins whole or not at all. If
 every element joined, the gather slot is free for the line after it.
 Otherwise the gather slot keeps the rest of the run, starting at the
 repeating element, and the buffer is written. An END or FAULT line never
@@ -704,14 +705,29 @@ the marked ones as the rest of the run, as it does after a repeated byte.
 The marked elements cannot join that transaction, so it is written first,
 and they then move alone into the line buffer, which now holds two lines.
 Runs on the first line join it while they repeat no byte. Runs on the second
-line join its upper half in element order up to the first repeated byte or
-the first element of a segment that runs into the line after. The burst has
+line join its upper half in element order up to the first segment that
+repeats a byte or runs into the line after. The burst has
 2 x BEATS beats, and its write response names the first line with
 ``st_wdone_two`` set, so trk marks the trackers of both lines no-merge.
 
-The line buffer takes a segment run as known only after its marks are set,
-and the join decision counts only from the cycle after, because a marked
-element can stop a join that the unmarked run would allow.
+A segment joins a transaction whole or not at all. Every entry of a segment
+run is therefore checked against the transaction with its span, the bytes
+from its element start to the end of its segment, which take in its own and
+every later field. The first field of a segment has the widest span, so a
+field that repeats a byte stops the run at the first field of its segment.
+This also holds when the repeating field comes in the next run, which
+happens when a run ends at ``RUN_MAX`` flat elements inside a segment. The
+spans are registered from the byte fields of ``dvl_stb_seg`` in the cycle
+after they are formed. The part of a span past the line is checked against
+the second line when the transaction already holds two lines. Otherwise it
+needs no check, because the segment is marked and starts its own
+transaction, or it straddles a page and writes its second part in the next
+transaction.
+
+The line buffer takes a segment run as known only after its marks and spans
+are set, and the join decision counts only from the cycle after, because a
+marked element or a span can stop a join that the elements alone would
+allow.
 
 Whether a run holds marked and unmarked bytes, and where its marked
 elements start, are registered for the move into the line buffer, to keep

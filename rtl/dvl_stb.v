@@ -337,6 +337,7 @@ module dvl_stb #(
   wire seg_done;
   wire [63:0] seg_fwd;
   wire seg_marked;
+  wire [64*3-1:0] seg_fields;
   wire gat_done = gat_valid_reg && rows_done && (!gat_seg_reg || seg_done);
 
   // line assembly, each line byte taken from its source byte in the window
@@ -387,8 +388,8 @@ module dvl_stb #(
   // a segment that runs into the next line of its page is written in one burst with that line.
   // such a segment starts its own transaction, so it is cut from the run that brings its first
   // bytes unless the transaction it would join already holds that next line
-  wire seg_fwd_line = gat_seg_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg
-      && gat_vaddr_reg[11:6] != 6'h3f;
+  wire seg_join_line = gat_seg_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg;
+  wire seg_fwd_line = seg_join_line && gat_vaddr_reg[11:6] != 6'h3f;
   wire [63:0] gat_tail = seg_fwd_line ? gat_strb_reg & seg_fwd : 64'd0;
   wire [63:0] gat_head = gat_strb_reg & ~gat_tail;
   wire tail_any = |gat_tail;
@@ -412,8 +413,29 @@ module dvl_stb #(
   wire [63:0] join_map = join_next ? lb_map_hi_reg : lb_map_reg[63:0];
   wire tail_stop = !(join_same && lb_two_reg);
 
+  // a segment joins whole or not at all, so an entry is checked with the bytes of its own and
+  // the later fields of its segment. the first field that repeats a byte then stops the run at the
+  // first field of that segment, also when the repeating field comes in the next run
+  reg [2:0] span_field;
+  reg [6:0] span_end;
+  reg [RUN_MAX*64-1:0] span_lo;
+  reg [RUN_MAX*64-1:0] span_hi;
+  reg [RUN_MAX*64-1:0] gat_span_reg;
+  reg [RUN_MAX*64-1:0] gat_span_hi_reg;
+
+  always @* begin
+    for (i = 0; i < RUN_MAX; i = i + 1) begin
+      span_field = seg_fields[gat_ent_ofs_reg[i*6+:6]*3+:3];
+      span_end = {1'b0, gat_ent_ofs_reg[i*6+:6]}
+          + (({4'd0, sth_nf - span_field} + 7'd1) << gat_eew_reg);
+      span_lo[i*64+:64] = ({64{1'b1}} << gat_ent_ofs_reg[i*6+:6]) & ~({64{1'b1}} << span_end);
+      span_hi[i*64+:64] = span_end[6] ? ~({64{1'b1}} << span_end[5:0]) : 64'd0;
+    end
+  end
+
   reg [7:0] gat_ones;
   reg [RUN_MAX*64-1:0] gat_ent_mask;
+  reg [RUN_MAX*64-1:0] gat_ent_check;
   reg [RUN_MAX-1:0] gat_ent_tail;
   reg [RUN_MAX-1:0] gat_ent_hit;
 
@@ -426,8 +448,10 @@ module dvl_stb #(
     endcase
     for (i = 0; i < RUN_MAX; i = i + 1) begin
       gat_ent_mask[i*64+:64] = {56'd0, gat_ones} << gat_ent_ofs_reg[i*6+:6];
+      gat_ent_check[i*64+:64] = gat_seg_reg ? gat_span_reg[i*64+:64] : gat_ent_mask[i*64+:64];
       gat_ent_tail[i] = gat_ent_valid_reg[i] && (gat_ent_mask[i*64+:64] & gat_tail) != 64'd0;
-      gat_ent_hit[i] = gat_ent_valid_reg[i] && ((gat_ent_mask[i*64+:64] & join_map) != 64'd0
+      gat_ent_hit[i] = gat_ent_valid_reg[i] && ((gat_ent_check[i*64+:64] & join_map) != 64'd0
+          || (gat_seg_reg && !tail_stop && (gat_span_hi_reg[i*64+:64] & lb_map_hi_reg) != 64'd0)
           || (tail_stop && gat_ent_tail[i]));
     end
   end
@@ -499,8 +523,9 @@ module dvl_stb #(
 
   wire gat_join = join_fresh_reg && join_reg;
   wire [63:0] merge_strb = merge_strb_reg;
-  // a segment run is known only once its straddle marks are set, because they can stop a join
-  wire gat_known = !seg_fwd_line || seg_marked;
+  // a segment run is known only once its straddle marks and spans are set, because they can stop
+  // a join
+  wire gat_known = !seg_join_line || seg_marked;
   wire lb_next_known = lb_last_reg || lb_ni_reg
       || (gat_valid_reg && gat_known && join_fresh_reg && !join_reg);
 
@@ -714,7 +739,8 @@ module dvl_stb #(
       .segment(seg_segment),
       .field(seg_field),
       .fwd(seg_fwd),
-      .marked(seg_marked)
+      .marked(seg_marked),
+      .fields(seg_fields)
   );
 
   wire [511:0] gat_data = gat_seg_reg ? seg_data : line_data;
@@ -845,6 +871,8 @@ module dvl_stb #(
     end
 
     head_any_reg <= head_any;
+    gat_span_reg <= span_lo;
+    gat_span_hi_reg <= span_hi;
     tail_index_reg <= tail_index;
     tail_ofs_reg <= tail_ofs;
     tail_count_reg <= tail_count;

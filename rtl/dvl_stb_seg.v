@@ -52,7 +52,8 @@ module dvl_stb_seg #(
     segment,
     field,
     fwd,
-    marked
+    marked,
+    fields
 );
 
   `include "dvl_params.vh"
@@ -113,6 +114,9 @@ module dvl_stb_seg #(
   // line bytes whose segment runs on past the line end, valid once marked
   output [63:0] fwd;
   output marked;
+
+  // field of every line byte, valid from the first pass
+  output [64*3-1:0] fields;
 
   integer i;
 
@@ -250,6 +254,7 @@ module dvl_stb_seg #(
 
   assign fwd = fwd_reg;
   assign marked = marked_reg;
+  assign fields = byte_field_reg;
 
   // a split run moves the first element forward within the run
   wire [6:0] split_step = {4'd0, field_reg} + {1'b0, split_count};

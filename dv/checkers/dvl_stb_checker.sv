@@ -85,6 +85,8 @@ module dvl_stb_checker #(
     merge_hi_reg,
     lb_map_reg,
     lb_map_hi_reg,
+    gat_rest,
+    seg_field,
     rd_out_reg
 );
 
@@ -158,6 +160,8 @@ module dvl_stb_checker #(
   input merge_hi_reg;
   input [MAP_W-1:0] lb_map_reg;
   input [63:0] lb_map_hi_reg;
+  input gat_rest;
+  input [2:0] seg_field;
   input [RD_W-1:0] rd_out_reg;
 
   // handshake stability
@@ -252,6 +256,11 @@ module dvl_stb_checker #(
   assert property (@(posedge clk) disable iff (rst)
       gat_merge |-> merge_strb != 64'd0
       && (merge_strb & (merge_hi_reg ? lb_map_hi_reg : lb_map_reg)) == 64'd0);
+
+  // a segment joins whole, so the rest of a split segment run starts at a segment
+  seg_rest_whole :
+  assert property (@(posedge clk) disable iff (rst)
+      gat_rest && gat_seg_reg |=> seg_field == 3'd0);
 
   // transaction shapes: a line burst from the line start, or one aligned element
   aw_shape :
