@@ -2,8 +2,8 @@ Verification
 ============
 
 The unit is verified at the top level by a class-based SystemVerilog
-testbench under Verilator 5.052, by unit testbenches for the two units with
-the most internal state (``dvl_tlb`` and ``dvl_trk``), by bound assertion
+testbench under Verilator 5.052, by unit testbenches for ``dvl_tlb``, ``dvl_trk``
+and ``dvl_ldal``, by bound assertion
 checkers in every unit, by two Murphi models of the replay protocol, and by
 mutation runs. The testbench and its reference model were written from
 :doc:`interface` without reading the RTL.
@@ -534,8 +534,7 @@ element, and the missing-element test that at least one walk was made per
 element placed to miss.
 
 Every test runs on seed 1 in both shipped builds. ``perf_gather_miss`` also
-runs on seed 2 in the server build, where it misses its target and is listed
-in ``dv/tests/known_issues.txt``.
+runs on seed 2 in the server build.
 
 Reference programs
 ------------------
