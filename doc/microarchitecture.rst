@@ -654,7 +654,7 @@ by entry for an element map.
      - content
    * - ``gat_*``
      - gather slot: payload, strobes, byte sources, rows requested and
-       received, row data
+       received, row data, segment spans of the entries
    * - ``u_seg``
      - segment gather: state, field pass, first segment and field, byte
        fields and window sources, assembled line
