@@ -392,6 +392,11 @@ A request whose T1 lookup falls in a cycle in which the array is written
 (a fill, an sfence.vma or a flush) is parked ready in T2 and goes through
 T1 again, because its hit may name an entry that was just replaced.
 
+While a request is held in T2 by the load output, the set of store queue
+entries older than it is compared again every cycle. A store entry can
+complete and be taken by a younger store during the hold. A mark kept from
+T1 would then park the load behind a store that cannot complete before it.
+
 Tracker match
 -------------
 

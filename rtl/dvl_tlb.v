@@ -537,11 +537,14 @@ module dvl_tlb #(
   wire l1_hit = ((|l1_way_hit) || (|l1_sp_hit)) && !l1_multi;
 
   reg [SQ_DEPTH-1:0] l1_older;
+  reg [SQ_DEPTH-1:0] l2_older_now;
   integer q;
 
   always @* begin
-    for (q = 0; q < SQ_DEPTH; q = q + 1)
-    l1_older[q] = age_younger(l1_age_reg, sq_sig_age[q*AGE_W+:AGE_W]);
+    for (q = 0; q < SQ_DEPTH; q = q + 1) begin
+      l1_older[q] = age_younger(l1_age_reg, sq_sig_age[q*AGE_W+:AGE_W]);
+      l2_older_now[q] = age_younger(l2_age_reg, sq_sig_age[q*AGE_W+:AGE_W]);
+    end
   end
 
   // A non-idempotent request goes out only from the head slot of a committed op. Both
@@ -892,6 +895,8 @@ module dvl_tlb #(
       l2_dead_reg <= ld_dead_now;
       l2_stale_reg <= l2_stale_reg || array_write || walk_alloc_now;
       l2_wmatch_reg <= ld_join_vec;
+      // a store entry can be freed and taken by a younger store while t2 is held
+      l2_older_reg <= l2_older_now;
       l2_same_ld_reg <= 1'b0;
       l2_same_st_reg <= 1'b0;
     end
