@@ -38,17 +38,16 @@ Built and tested (`make test`):
 
 - Unit-stride, fault-only-first, whole-register and mask loads and stores, masked and unmasked, every EEW and LMUL, both mask and tail policies, any vstart, aligned and misaligned bases
 - Strided loads and stores with any signed stride, including zero and negative, and indexed loads and stores, ordered and unordered, with index EEW 8 to 64. NADDR element addresses a cycle from adders, index rows read on lane port A, and consecutive elements in one line coalesced into one line request of up to eight elements
-- Segment loads and stores, unit-stride, strided and indexed, with two to eight fields, masked per segment (see Known issues for the cases that still fail)
+- Segment loads and stores, unit-stride, strided and indexed, with two to eight fields, masked per segment, with vstart and trimmed vl counted in segments. A load segment writes nothing until all its lines have arrived, and a store segment that straddles a line inside its page is written as one two-line transaction
 - Line trackers with replay lists: a request to a line already in flight joins its read. Reads in flight become no-merge at a flush or a fault cancellation, and a store write response makes no-merge only the trackers of the lines it wrote
 - Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
 - Flush by age at every stage, with squashed requests drained as dead fills
 - Sv39 and Sv48 translation with a sectored 4 KB array, a superpage array, concurrent walks joined by page, walk responses in any order, next-page prefetch, permission, canonical and PA_W checks, Bare and M mode
 - SFENCE.VMA by address, ASID, both and global, with invalidate-during-refill, and a whole-TLB flush on a multiple hit
-- Precise page, access (walker and attribute), misaligned and AXI-error faults with vstart and tval, and fault-only-first trimming, for the unit-stride, strided and indexed classes
+- Precise page, access (walker and attribute), misaligned and AXI-error faults with vstart and tval, and fault-only-first trimming, for every class including segments, whole-register and mask ops
 - Eight-region attribute table on APB with the C header `sw/dvl_regs.h`, with no-load and no-store access faults and non-idempotent stores written one element per transaction after commit
+- Non-idempotent loads, which wait until their slot is the write-back head and their op is committed, then read one element at a time in element order, never merge, and stop at the first error response
 - AXI4 master from 64 to 512 data bits, every channel registered and tolerant of stalls
-
-Built but not yet passing its top-level test: non-idempotent loads, which wait until their slot is the write-back head and their op is committed and then read one element at a time (see Known issues).
 
 ## Builds
 
