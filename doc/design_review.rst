@@ -67,8 +67,8 @@ whether the covering test or run has passed.
      - The last slot of every load op carries its element count, and an op
        with no line request gets a slot of its own for it (see S6). A store
        without a transaction completes once it is committed and oldest.
-     - ``no_access``, ``whole_mask``, ``random_contiguous``
-     - contiguous classes pass; ``no_access`` fails on the unbuilt classes
+     - ``no_access`` (every class), ``whole_mask``, ``random_contiguous``
+     - passes (server, edge)
    * - R6
      - ``vle8ff.v`` across two missing pages where the second page's walk
        faults first. Cancellation kills the first page's request, so
@@ -95,7 +95,7 @@ whether the covering test or run has passed.
      - A store transaction is one line, two lines for a segment straddling a
        line boundary, or one non-idempotent element. vstart is the first
        active element of the failing transaction, stated as a known limit.
-     - ``fault_unit`` (SLVERR and DECERR on the first, last and lane-boundary elements of unit-stride stores); ``fault_stride`` and ``fault_index`` (the same for strided and indexed stores); the stb checker's one-transaction rule
+     - ``fault_unit`` (SLVERR and DECERR on the first, last and lane-boundary elements of unit-stride stores); ``fault_stride`` and ``fault_index`` (the same for strided and indexed stores); ``seg_straddle_second`` (an AXI error on the second part of a store segment that straddles a page); ``random_faults`` (AXI errors on two-line segment transactions); the address monitor, which compares every AW with the model's transactions; the stb checker's one-transaction rule
      - passes (server, edge)
    * - R9
      - An LMUL=8 stream larger than the TLB reach with 4 KB pages misses on
