@@ -85,39 +85,40 @@ The performance rows are measured by `make test`, which fails on a missed target
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit-stride load, LMUL=8, server, line-aligned base | at least 90% of port bandwidth | 97.5% | `make test`, `make perf` |
+| unit-stride load, LMUL=8, server, line-aligned base | at least 90% of port bandwidth | 98.0% | `make test`, `make perf` |
 | the same, server, base off a line boundary | at least 90% | 92.8% | `make test`, `make perf` |
-| the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 96.9% | `make test`, `make perf` |
+| the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 96.8% | `make test`, `make perf` |
 | unit-stride load, LMUL=8, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make test`, `make perf` |
 | the same, edge, base off a line boundary | at least 90% | 95.5% | `make test`, `make perf` |
 | the same, edge, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 95.5% | `make test`, `make perf` |
 | 32-bit gather over 1 MiB, all TLB hits, server | 0.8 elements per cycle | 1.000 | `make test`, `make perf` |
 | the same, edge | 0.2 elements per cycle | 0.239 | `make test`, `make perf` |
-| the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.604 on seed 1, 0.597 on seed 2 (missed, listed as a known issue) | `make test`, `make perf` |
-| the same, edge | 0.15 elements per cycle | 0.232 | `make test`, `make perf` |
+| the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.644 on seed 1, 0.659 on seed 2 | `make test`, `make perf` |
+| the same, edge | 0.15 elements per cycle | 0.234 | `make test`, `make perf` |
 | the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.906 elements per cycle | `make test`, `make perf` |
 | the same, edge | none | 0.235 elements per cycle | `make test`, `make perf` |
 | unit-stride store drain, LMUL=8, server | none | 0.986 bytes per cycle, 1.5% of the port | `make test`, `make perf` |
 | the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
-| 2,000 random ops of every class per seed (`random_mix`, `random_faults`) | clean scoreboard | fails in both shipped builds on masked unit-stride segment ops and line-straddling store segments; 300-op runs of `random_faults` are clean in the four CI extremes | `make test` |
-| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +374.7 ps (547,355 cells, 68,604 um2 without the two RAMs), measured before segment stores were added to stb; the build with them is not yet timed | `make synth` |
+| 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000); 300-op runs clean in the four CI extremes | `make test` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +179.2 ps (583,159 cells, 73,097 um2 without the two RAMs), measured on the design before the last two changes (segments joining store transactions whole, and the older-store mask kept current in a held T2), which are not yet timed | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-The worst setup paths of that run are the 64-bit element address adds of the element generators (`u_agen.u_ld_elem` and `u_st_elem`, A1 to A2, +374.7 ps and up), then the load range registers of `u_opq` (+422.7 ps). The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +831.0 ps. `make elab` finds no memory outside `dvl_ram_1r1w`.
+The worst setup paths of that run go from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags (`u_trk.buf_refs_reg`) through the compare with the two lines of a write response, +179.2 ps and up, then the element generators' 64-bit adds. The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +863.3 ps. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
 
 ## Known issues
 
-The runs that fail are listed in `dv/tests/known_issues.txt` with their causes, and CI reports them without failing.
+No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- Masked unit-stride segment loads and stores are wrong: such a load writes wrong bytes or misses the fault of an active segment, and such a store can write a segment the mask turns off, miss a page fault or never complete (`random_mix`, `seg_fault`, server `seg_straddle`). The other segment forms pass `ff_resume_seg`, edge `seg_straddle`, `flush_mix` and the QEMU segment program.
-- A store segment that straddles a line boundary is written as two transactions, not as the one two-line transaction the specification states, so an AXI error on its second line reports tval at the line start after the first part is written (`random_faults` in both shipped builds).
-- Non-idempotent loads: in the edge build a non-idempotent read reaches the port before the writes of an older non-idempotent store (`ni_order` seed 52). The server run passes.
-- Gathers with one element in 16 missing the TLB reach 0.597 to 0.613 elements per cycle in the server build, against a target of 0.6. Seed 2 misses it and is listed.
-- The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
+- The last two design changes (segments joining store transactions whole, and the older-store mask recomputed while the load port's T2 is held) are not yet synthesized. The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
+- Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
+- Among parked loads waiting for a free walk slot the lowest park entry leaves first, not the oldest, which can delay the write-back head. A request in T1 during a TLB fill is replayed once even on a hit.
+- `dvl_stb.v` is about 900 lines, beyond the 600-line guideline, and its segment path relies on a registered straddle mark that lags its run by a cycle, which the segment field passes always cover but no assertion checks.
+- No directed test overlaps strided or indexed segment stores (for example a stride of -6 with 8-byte segments), and none holds a load in T2 while a store queue entry is freed and taken again; both are reached only by the random runs.
+- The address monitor's path for translations the TLB may still hold after a page-table change has not been taken by any run.
 - Coverage, formal proofs and `make pnr` are not set up yet.
 
 ## Reference programs
