@@ -219,6 +219,17 @@ reported but do not fail the target.
    * - ``index_repeat``
      - ordered and unordered indexed stores with repeated addresses, each
        followed by a load of its line
+   * - ``falling_beat``
+     - strided loads and stores whose elements fall through one line
+       (strides of one or two elements, one beat, and a beat and an
+       element), in ordinary and non-idempotent memory, with SLVERR or
+       DECERR on one beat below the first element's
+   * - ``seg_overlap``
+     - segment stores whose segments overlap (strides of zero, one
+       element, a segment less an element, and negative ones, and indexed
+       offsets drawn from a few values), with an AXI error on the beat of a
+       segment's first field in one op of four, so the address monitor
+       checks the joining rule at each overlap
    * - ``flush_contiguous``, ``flush_mix``, ``flush_unsegmented``
      - generated ops (the contiguous classes, every class, and every class
        but segments) under a flush every 70 cycles on average, no

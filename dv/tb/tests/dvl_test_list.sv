@@ -135,6 +135,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       end else t.classes.push_back(FAULT_CLASS_UNIT);
       test = t;
     end
+    "seg_overlap": begin
+      dvl_test_seg_overlap t = new();
+      test = t;
+    end
     "falling_beat": begin
       dvl_test_falling_beat t = new();
       test = t;

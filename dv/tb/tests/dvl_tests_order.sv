@@ -76,3 +76,70 @@ class dvl_test_falling_beat extends dvl_test_window_base;
     end
   endfunction
 endclass
+
+// segment stores whose segments overlap: strided with strides shorter than a segment, zero and
+// negative, and indexed with repeated and overlapping offsets, some with an error on one beat
+class dvl_test_seg_overlap extends dvl_test_window_base;
+  virtual function void configure(dvl_env env);
+    longint strides[$];
+    u64_t indices[$];
+    u64_t window;
+    u64_t base;
+    dvl_op_item item;
+    dvl_uop op;
+    int eb;
+    int eew;
+    int fields;
+    int seg_bytes;
+    int vlmax;
+    int victim;
+    int index_eew;
+    start(env);
+    for (int round = 0; round < op_count; round++) begin
+      eew = 8 << (round % 4);
+      eb = eew / 8;
+      fields = 2 + (round / 4) % 7;
+      seg_bytes = fields * eb;
+      window = new_window();
+      map_range(env, window, window + 64'hffff);
+      base = window + 64'h8000 + u64_t'(eb * env.rng.range(0, 63));
+
+      if (round % 3 == 2) begin
+        // indexed, offsets drawn from a few values so segments repeat and overlap
+        index_eew = 8 << env.rng.range(0, 3);
+        op = indexed_op(1, env.rng.chance(50), eew, index_eew, 0, base);
+        op.nf = 3'(fields - 1);
+        vlmax = dvl_op_util::vlmax(op, env.cfg.vlen);
+        op.vl = env.rng.range(1, vlmax);
+        indices.delete();
+        for (int n = 0; n < op.vl; n++) indices.push_back(u64_t'(eb * env.rng.range(0, 2 * fields)));
+        item = item_of(op);
+        index_data(env, item, index_eew, indices);
+      end else begin
+        strides.delete();
+        strides.push_back(0);
+        strides.push_back(eb);
+        strides.push_back(seg_bytes - eb);
+        strides.push_back(-eb);
+        strides.push_back(-(seg_bytes - eb));
+        strides.push_back(-longint'(seg_bytes / 2 / eb * eb + eb));
+        op = strided_op(1, eew, 0, 0, base, strides[env.rng.range(0, strides.size() - 1)]);
+        op.nf = 3'(fields - 1);
+        vlmax = dvl_op_util::vlmax(op, env.cfg.vlen);
+        op.vl = env.rng.range(1, vlmax);
+        item = item_of(op);
+      end
+      item.op.vta = env.rng.chance(50);
+      item.op.vma = env.rng.chance(50);
+
+      // one op in four gets an error on the beat of a segment's first field
+      if (round % 4 == 1) begin
+        victim = env.rng.range(0, op.vl - 1);
+        if (dvl_op_util::indexed(op)) beat_error(env, base + indices[victim], FAULT_KIND_SLVERR);
+        else beat_error(env, base + u64_t'(longint'(victim) * longint'(op.rs2)), FAULT_KIND_DECERR);
+        planned_faults++;
+      end
+      env.add(item);
+    end
+  endfunction
+endclass

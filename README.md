@@ -117,7 +117,7 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
 - Among parked loads waiting for a free walk slot the lowest park entry leaves first, not the oldest, which can delay the write-back head. A request in T1 during a TLB fill is replayed once even on a hit.
 - `dvl_stb.v` is about 900 lines, beyond the 600-line guideline, and its segment path relies on a registered straddle mark that lags its run by a cycle, which the segment field passes always cover but no assertion checks.
-- No directed test overlaps strided or indexed segment stores (for example a stride of -6 with 8-byte segments), and none holds a load in T2 while a store queue entry is freed and taken again; both are reached only by the random runs.
+- No directed test holds a load in T2 while a store queue entry is freed and taken again; that case is reached only by the random runs.
 - The address monitor's path for translations the TLB may still hold after a page-table change has not been taken by any run.
 - Coverage, formal proofs and `make pnr` are not set up yet.
 
