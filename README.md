@@ -100,7 +100,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | unit-stride store drain, LMUL=8, server | none | 0.986 bytes per cycle, 1.5% of the port | `make test`, `make perf` |
 | the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
-| 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000); 300-op runs clean in the four CI extremes | `make test` |
+| 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +179.2 ps (583,159 cells, 73,097 um2 without the two RAMs), measured on the design before the last two changes (segments joining store transactions whole, and the older-store mask kept current in a held T2), which are not yet timed | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
