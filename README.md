@@ -101,11 +101,11 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
-| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +179.2 ps (583,159 cells, 73,097 um2 without the two RAMs), measured on the design before the last two changes (segments joining store transactions whole, and the older-store mask kept current in a held T2), which are not yet timed | `make synth` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +225.4 ps (591,081 cells, 74,229 um2 without the two RAMs) | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-The worst setup paths of that run go from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags (`u_trk.buf_refs_reg`) through the compare with the two lines of a write response, +179.2 ps and up, then the element generators' 64-bit adds. The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +863.3 ps. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
+The worst setup paths of that run go from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags (`u_trk.buf_refs_reg`) through the compare with the lines of a write response (+225.4 ps), then the element generators' 64-bit adds (+226.9 ps). The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +778.1 ps. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
 
@@ -113,7 +113,7 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- The last two design changes (segments joining store transactions whole, and the older-store mask recomputed while the load port's T2 is held) are not yet synthesized. The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
+- The clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. `make pnr` is not set up yet, so routed timing and hold are not measured.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
 - Among parked loads waiting for a free walk slot the lowest park entry leaves first, not the oldest, which can delay the write-back head. A request in T1 during a TLB fill is replayed once even on a hit.
 - `dvl_stb.v` is about 900 lines, beyond the 600-line guideline, and its segment path relies on a registered straddle mark that lags its run by a cycle, which the segment field passes always cover but no assertion checks.
