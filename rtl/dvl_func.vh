@@ -20,3 +20,26 @@ function automatic [63:0] add_split;
     };
   end
 endfunction
+
+// lowest and highest set bit of eight
+function automatic [2:0] lowest_of_eight;
+  input [7:0] bits;
+  integer bit_index;
+  begin
+    lowest_of_eight = 3'd0;
+    for (bit_index = 7; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (bits[bit_index]) lowest_of_eight = bit_index[2:0];
+    end
+  end
+endfunction
+
+function automatic [2:0] highest_of_eight;
+  input [7:0] bits;
+  integer bit_index;
+  begin
+    highest_of_eight = 3'd0;
+    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+      if (bits[bit_index]) highest_of_eight = bit_index[2:0];
+    end
+  end
+endfunction

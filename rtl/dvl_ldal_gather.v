@@ -40,6 +40,7 @@ module dvl_ldal_gather #(
 );
 
   `include "dvl_params.vh"
+  `include "dvl_func.vh"
 
   localparam BB_LOG = $clog2(BEAT_BYTES);
   localparam BBW = BEAT_BYTES / 8;
@@ -62,29 +63,6 @@ module dvl_ldal_gather #(
   output error_any;
   output [2:0] fault_index;
   output reg [5:0] fault_ofs;
-
-  // lowest and highest set bit of eight
-  function automatic [2:0] lowest_of_eight;
-    input [7:0] bits;
-    integer n;
-    begin
-      lowest_of_eight = 3'd0;
-      for (n = 7; n >= 0; n = n - 1) begin
-        if (bits[n]) lowest_of_eight = n[2:0];
-      end
-    end
-  endfunction
-
-  function automatic [2:0] highest_of_eight;
-    input [7:0] bits;
-    integer n;
-    begin
-      highest_of_eight = 3'd0;
-      for (n = 0; n < 8; n = n + 1) begin
-        if (bits[n]) highest_of_eight = n[2:0];
-      end
-    end
-  endfunction
 
   // entries of the run
   wire [RUN_MAX-1:0] valid;

@@ -457,17 +457,6 @@ module dvl_stb #(
   end
 
   // first element of the tail, found by byte group and then by byte to keep the search shallow
-  function automatic [2:0] lowest_of_eight;
-    input [7:0] bits;
-    integer k;
-    begin
-      lowest_of_eight = 3'd0;
-      for (k = 7; k >= 0; k = k - 1) begin
-        if (bits[k]) lowest_of_eight = k[2:0];
-      end
-    end
-  endfunction
-
   reg [7:0] tail_groups;
 
   always @* begin
