@@ -28,6 +28,21 @@ class dvl_cfg;
   function int beat_bytes();
     return axi_data_w / 8;
   endfunction
+
+  function bit [31:0] age_mask();
+    return (age_w >= 32) ? 32'hffff_ffff : (32'd1 << age_w) - 1;
+  endfunction
+
+  function bit same_age(bit [31:0] a, bit [31:0] b);
+    return ((a ^ b) & age_mask()) == 0;
+  endfunction
+
+  // a is younger than b, modulo the age width
+  function bit younger(bit [31:0] a, bit [31:0] b);
+    bit [31:0] diff;
+    diff = (a - b) & age_mask();
+    return diff != 0 && diff < (32'd1 << (age_w - 1));
+  endfunction
 endclass
 
 // sparse physical memory; a byte never written reads as a hash of its address

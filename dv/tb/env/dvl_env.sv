@@ -362,14 +362,6 @@ class dvl_ni_checker;
     if (errors <= 50) $display("NI ERROR %s", text);
   endfunction
 
-  protected function bit younger(bit [31:0] a, bit [31:0] b);
-    bit [31:0] mask;
-    bit [31:0] diff;
-    mask = (cfg.age_w >= 32) ? 32'hffff_ffff : (32'd1 << cfg.age_w) - 1;
-    diff = (a - b) & mask;
-    return diff != 0 && diff < (32'd1 << (cfg.age_w - 1));
-  endfunction
-
   function void on_dispatch(dvl_uop op, dvl_ref_effects fx);
     dvl_ni_op entry;
     entry = new();
@@ -379,12 +371,12 @@ class dvl_ni_checker;
   endfunction
 
   function void on_commit(bit [31:0] age);
-    foreach (ops[n]) if (!younger(ops[n].op.age, age)) ops[n].committed = 1;
+    foreach (ops[n]) if (!cfg.younger(ops[n].op.age, age)) ops[n].committed = 1;
     while (ops.size() > 0 && ops[0].committed && ops[0].expected.size() == 0) void'(ops.pop_front());
   endfunction
 
   function void on_flush(bit [31:0] age);
-    while (ops.size() > 0 && younger(ops[$].op.age, age)) begin
+    while (ops.size() > 0 && cfg.younger(ops[$].op.age, age)) begin
       if (ops[$].committed) error($sformatf("flush of a committed op: %s", ops[$].op.sprint()));
       void'(ops.pop_back());
     end

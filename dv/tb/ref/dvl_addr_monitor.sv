@@ -62,20 +62,6 @@ class dvl_addr_monitor;
     if (errors <= 50) $display("ADDR ERROR %s", text);
   endfunction
 
-  protected function bit younger(bit [31:0] a, bit [31:0] b);
-    bit [31:0] mask;
-    bit [31:0] diff;
-    mask = (cfg.age_w >= 32) ? 32'hffff_ffff : (32'd1 << cfg.age_w) - 1;
-    diff = (a - b) & mask;
-    return diff != 0 && diff < (32'd1 << (cfg.age_w - 1));
-  endfunction
-
-  protected function bit same_age(bit [31:0] a, bit [31:0] b);
-    bit [31:0] mask;
-    mask = (cfg.age_w >= 32) ? 32'hffff_ffff : (32'd1 << cfg.age_w) - 1;
-    return ((a ^ b) & mask) == 0;
-  endfunction
-
   protected function void drop_load(int index);
     foreach (loads[index].fx.read_lines[line]) begin
       line_count[line]--;
@@ -108,14 +94,14 @@ class dvl_addr_monitor;
   endfunction
 
   function void on_commit(bit [31:0] age);
-    foreach (stores[n]) if (!younger(stores[n].op.age, age)) stores[n].committed = 1;
+    foreach (stores[n]) if (!cfg.younger(stores[n].op.age, age)) stores[n].committed = 1;
   endfunction
 
   // squashed loads may still read until their requests drain, which idle shows
   function void on_flush(bit [31:0] age);
-    foreach (loads[n]) if (younger(loads[n].op.age, age)) loads[n].lingering = 1;
+    foreach (loads[n]) if (cfg.younger(loads[n].op.age, age)) loads[n].lingering = 1;
     for (int n = stores.size() - 1; n >= 0; n--)
-    if (younger(stores[n].op.age, age)) begin
+    if (cfg.younger(stores[n].op.age, age)) begin
       if (stores[n].next > 0)
         error($sformatf("squashed store had %0d write transactions: %s", stores[n].next,
                         stores[n].op.sprint()));
@@ -128,7 +114,7 @@ class dvl_addr_monitor;
     int index;
     if (c.store) begin
       index = -1;
-      foreach (stores[n]) if (index < 0 && same_age(stores[n].op.age, c.age)) index = n;
+      foreach (stores[n]) if (index < 0 && cfg.same_age(stores[n].op.age, c.age)) index = n;
       if (index < 0) return;
       if (stores[index].next != stores[index].fx.txn_addr.size())
         error($sformatf("store completed after %0d of its %0d write transactions, cycle=%0d: %s",
@@ -138,7 +124,7 @@ class dvl_addr_monitor;
       return;
     end
     foreach (loads[n])
-    if (!loads[n].lingering && same_age(loads[n].op.age, c.age)) begin
+    if (!loads[n].lingering && cfg.same_age(loads[n].op.age, c.age)) begin
       if (c.status == `DVL_CPL_OK) drop_load(n);
       else loads[n].lingering = 1;
       return;

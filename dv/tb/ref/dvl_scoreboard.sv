@@ -102,21 +102,6 @@ class dvl_scoreboard;
     retire_front();
   endfunction
 
-  protected function bit [31:0] age_mask();
-    return (cfg.age_w >= 32) ? 32'hffff_ffff : (32'd1 << cfg.age_w) - 1;
-  endfunction
-
-  protected function bit same_age(bit [31:0] a, bit [31:0] b);
-    return ((a ^ b) & age_mask()) == 0;
-  endfunction
-
-  // a is younger than b, modulo the age width
-  protected function bit younger(bit [31:0] a, bit [31:0] b);
-    bit [31:0] diff;
-    diff = (a - b) & age_mask();
-    return diff != 0 && diff < (32'd1 << (cfg.age_w - 1));
-  endfunction
-
   protected function dvl_sb_op oldest_live(bit store);
     foreach (ops[n]) if (ops[n].op.store == store && !ops[n].completed) return ops[n];
     return null;
@@ -157,7 +142,7 @@ class dvl_scoreboard;
   // cycle is the one in which the unit sees the commit, counted as the other callbacks count
   function void on_commit(bit [31:0] age, longint cycle = -1);
     foreach (ops[n])
-    if (!ops[n].committed && !younger(ops[n].op.age, age)) begin
+    if (!ops[n].committed && !cfg.younger(ops[n].op.age, age)) begin
       ops[n].committed = 1;
       ops[n].commit_cycle = (cycle >= 0) ? cycle : now;
     end
@@ -175,15 +160,15 @@ class dvl_scoreboard;
     recent_squash.delete();
 
     first = ops.size();
-    while (first > 0 && younger(ops[first-1].op.age, age)) first--;
+    while (first > 0 && cfg.younger(ops[first-1].op.age, age)) first--;
     if (first == ops.size()) return;
     for (int n = first; n < ops.size(); n++)
     if (ops[n].committed)
-      error($sformatf("flush of a committed op: flush age=%0d %s", age & age_mask(),
+      error($sformatf("flush of a committed op: flush age=%0d %s", age & cfg.age_mask(),
                       ops[n].op.sprint()));
 
     store_head = oldest_live(1);
-    if (store_head != null && younger(store_head.op.age, age) && pending_writes.size() > 0) begin
+    if (store_head != null && cfg.younger(store_head.op.age, age) && pending_writes.size() > 0) begin
       error($sformatf("squashed store put %0d bytes on the write channel, first pa=%h cycle=%0d: %s",
                       pending_writes.size(), pending_writes[0].pa, pending_writes[0].cycle,
                       store_head.op.sprint()));
@@ -222,9 +207,9 @@ class dvl_scoreboard;
     clock(cycle);
     entry = oldest_live(c.store);
 
-    if (entry == null || !same_age(entry.op.age, c.age)) begin
+    if (entry == null || !cfg.same_age(entry.op.age, c.age)) begin
       foreach (recent_squash[n])
-      if (recent_squash[n].op.store == c.store && same_age(recent_squash[n].op.age, c.age)) begin
+      if (recent_squash[n].op.store == c.store && cfg.same_age(recent_squash[n].op.age, c.age)) begin
         if (cycle > flush_cycle)
           error($sformatf("squashed op completed after the flush cycle %0d: cycle=%0d %s",
                           flush_cycle, cycle, recent_squash[n].op.sprint()));
@@ -237,11 +222,11 @@ class dvl_scoreboard;
         return;
       end
       error($sformatf("completion out of program order: expected age=%0d, got %s cycle=%0d (%s)",
-                      entry.op.age & age_mask(), c.sprint(), cycle, entry.op.sprint()));
+                      entry.op.age & cfg.age_mask(), c.sprint(), cycle, entry.op.sprint()));
       entry = null;
       foreach (ops[n])
       if (entry == null && ops[n].op.store == c.store && !ops[n].completed &&
-          same_age(ops[n].op.age, c.age))
+          cfg.same_age(ops[n].op.age, c.age))
         entry = ops[n];
       if (entry == null) return;
     end
