@@ -238,8 +238,7 @@ def run(args):
         print(f"mutants: no rows for units {' '.join(args.units or UNITS)}")
         failed += 1
 
-    def attempt(row):
-        work = os.path.join(args.build, row["id"])
+    def mutate_and_run(row, work):
         rtl_copy = os.path.join(work, "rtl")
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree(args.rtl, rtl_copy)
@@ -259,6 +258,16 @@ def run(args):
         detail = detail or "test passed"
         if status == "timeout":
             detail += ", not a kill"
+        return outcome, detail
+
+    def attempt(row):
+        # the model of each row is removed after its run, the logs and the mutated copy stay
+        work = os.path.join(args.build, row["id"])
+        try:
+            outcome, detail = mutate_and_run(row, work)
+        except OSError as error:
+            outcome, detail = "error", f"{type(error).__name__}: {error}"
+        shutil.rmtree(os.path.join(work, "tb"), ignore_errors=True)
         return outcome, detail
 
     proved = [row for row in rows if row["waiver"].startswith(EQUIVALENT)]
