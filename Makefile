@@ -128,6 +128,100 @@ synth:
 	@grep -q "^setup slack met" $(SYNTH_DIR)/timing.txt || { echo "synth: setup slack negative or not reported"; exit 1; }
 	@echo "synth: report in $(SYNTH_DIR)/report.txt"
 
+# layout of a reduced build with the OpenROAD flow, unit by unit, and the gate-level checks of the
+# synthesized top (outside CI)
+
+PNR_CFG ?= x_small
+PNR_UNITS ?= axi opq tlb trk ldal agen
+PNR_UNIT ?= top
+PNR_CORES ?= 2
+PNR_TEST ?= us_store
+PNR_SEED ?= 32
+PNR_ARGS ?= +OPS=40
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_WORK = $(PNR_DIR)/$(PNR_CFG)_$(PNR_UNIT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/dvl_$(PNR_CFG)_$(PNR_UNIT)/base
+PNR_NETLIST = $(PNR_DIR)/$(PNR_CFG)_top/results/asap7/dvl_$(PNR_CFG)_top/base/1_2_yosys.v
+PNR_GATE = $(PNR_DIR)/gate_$(PNR_CFG)
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) PNR_CFG=$(PNR_CFG) PNR_UNIT=$(PNR_UNIT) \
+	NUM_CORES=$(PNR_CORES)
+PNR_PARAMS = $(shell sed -n 's/^-G//p' $(RTL)/dvl_$(PNR_CFG).f)
+ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_COMB_MODELS = $(foreach name,AO INVBUF OA SIMPLE,$(ASAP7_CELLS)/asap7sc7p5t_$(name)_RVT_TT_201020.v)
+ICARUS ?= iverilog
+VVP ?= vvp
+
+.PHONY: pnr pnr-units pnr-unit pnr-flow pnr-flow-synth pnr-check pnr-netlist pnr-gate-reset pnr-gate-test
+
+pnr: pnr-units pnr-gate-reset pnr-gate-test
+	@cat $(PNR_GATE)/reset.txt
+	@grep -h "^TEST PASSED" $(PNR_GATE)/test.log
+
+# one layout at a time; every unit runs, and a failed one fails the target at the end
+pnr-units:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+		echo "== $$unit"; cat $(PNR_DIR)/$(PNR_CFG)_$$unit/report.txt 2>/dev/null || echo "no report"; \
+	done; \
+	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
+
+pnr-unit: pnr-flow pnr-check
+
+pnr-flow:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: $(PNR_UNIT), flow log in $(PNR_WORK)/flow.log"
+	$(PNR_FLOW) > $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; echo "pnr: flow failed"; exit 1; }
+
+pnr-check:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr: no routed design in $(PNR_RESULTS)"; exit 1; }
+	rm -f $(PNR_WORK)/check.txt
+	PNR_CHECK_OUT=$(PNR_WORK)/check.txt PNR_CHECK_ODB=6_final.odb PNR_CHECK_SDC=6_final.sdc \
+		$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl RUN_LOG_NAME_STEM=7_check > $(PNR_WORK)/check.log 2>&1
+	$(PYTHON) syn/pnr/report.py --work $(PNR_WORK) --design dvl_$(PNR_CFG)_$(PNR_UNIT) \
+		--check $(PNR_WORK)/check.txt --out $(PNR_WORK)/report.txt
+
+# the whole top of the same build, synthesized by the flow, for the gate-level checks
+pnr-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(MAKE) --no-print-directory pnr-flow-synth PNR_UNIT=top
+	@mkdir -p $(PNR_GATE)
+	$(PYTHON) syn/pnr/gate_wrap.py --rtl-top $(RTL)/dvl_top.v --netlist $(PNR_NETLIST) --out $(PNR_GATE)/dvl_top_gate.v
+
+pnr-flow-synth:
+	@mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) synth > $(PNR_WORK)/synth.log 2>&1 || { tail -30 $(PNR_WORK)/synth.log; echo "pnr: synthesis failed"; exit 1; }
+
+# the synthesized top, from unknown flop states, must leave reset with every control output known
+pnr-gate-reset: pnr-netlist
+	$(ICARUS) -g2012 -o $(PNR_GATE)/reset.vvp -I$(RTL) -s dvl_gate_reset_tb \
+		$(PNR_PARAMS:%=-Pdvl_gate_reset_tb.%) $(ASAP7_COMB_MODELS) \
+		$(ASAP7_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(ASAP7_CELLS)/empty.v \
+		$(PNR_GATE)/dvl_top_gate.v dv/gate/dvl_gate_reset_tb.v > $(PNR_GATE)/reset_build.log 2>&1 \
+		|| { tail -20 $(PNR_GATE)/reset_build.log; exit 1; }
+	@! grep -n "warning: Port" $(PNR_GATE)/reset_build.log || { echo "pnr: port widths differ from the netlist"; exit 1; }
+	$(VVP) -n $(PNR_GATE)/reset.vvp > $(PNR_GATE)/reset.txt
+	@grep -q "^GATE RESET PASSED" $(PNR_GATE)/reset.txt || { cat $(PNR_GATE)/reset.txt; exit 1; }
+
+# one top-level test on the same netlist; the bound checkers of the units need the rtl hierarchy,
+# so only the port checker is kept
+pnr-gate-test: pnr-netlist
+	@mkdir -p $(PNR_GATE)/tb
+	sed -e '/checkers\//{/dvl_port_checker/!d}' -e 's|^+incdir+|+incdir+$(CURDIR)/dv/|' -e '/^[^+]/s|^|$(CURDIR)/dv/|' \
+		dv/tb.f > $(PNR_GATE)/tb.f
+	$(VERILATOR_TB) -Wno-lint -Wno-style $(PNR_PARAMS:%=-G%) $(ASAP7_COMB_MODELS) $(ASAP7_CELLS)/dff.v \
+		$(ASAP7_CELLS)/empty.v $(PNR_GATE)/dvl_top_gate.v -F $(PNR_GATE)/tb.f --Mdir $(PNR_GATE)/tb \
+		> $(PNR_GATE)/tb_build.log 2>&1 || { tail -20 $(PNR_GATE)/tb_build.log; exit 1; }
+	$(PNR_GATE)/tb/Vdvl_tb_top +TEST=$(PNR_TEST) +SEED=$(PNR_SEED) $(PNR_ARGS) +verilator+rand+reset+2 \
+		> $(PNR_GATE)/test.log 2>&1 || { tail -20 $(PNR_GATE)/test.log; exit 1; }
+	@grep -q "^TEST PASSED" $(PNR_GATE)/test.log || { tail -20 $(PNR_GATE)/test.log; exit 1; }
+
 clean:
 	rm -rf $(BUILD)
 
