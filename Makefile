@@ -152,7 +152,7 @@ ASAP7_COMB_MODELS = $(foreach name,AO INVBUF OA SIMPLE,$(ASAP7_CELLS)/asap7sc7p5
 ICARUS ?= iverilog
 VVP ?= vvp
 
-.PHONY: pnr pnr-units pnr-unit pnr-flow pnr-flow-synth pnr-check pnr-netlist pnr-gate-reset pnr-gate-test
+.PHONY: pnr pnr-units pnr-unit pnr-flow pnr-flow-synth pnr-check pnr-sizes pnr-netlist pnr-gate-reset pnr-gate-test
 
 pnr: pnr-units pnr-gate-reset pnr-gate-test
 	@cat $(PNR_GATE)/reset.txt
@@ -187,6 +187,13 @@ pnr-check:
 	$(PYTHON) syn/pnr/report.py --work $(PNR_WORK) --design dvl_$(PNR_CFG)_$(PNR_UNIT) \
 		--check $(PNR_WORK)/check.txt --out $(PNR_WORK)/report.txt
 
+# generic gate counts of every module of the build, to decide what fits a layout here
+pnr-sizes:
+	@mkdir -p $(PNR_DIR)
+	PNR_FILELIST=$(RTL)/dvl_$(PNR_CFG).f PNR_SIZES=$(PNR_DIR)/sizes_$(PNR_CFG).txt \
+		$(YOSYS) -q -l $(PNR_DIR)/sizes_$(PNR_CFG).log -c syn/pnr/sizes.tcl > /dev/null
+	@sed -n '/design hierarchy/,$$p' $(PNR_DIR)/sizes_$(PNR_CFG).txt
+
 # the whole top of the same build, synthesized by the flow, for the gate-level checks
 pnr-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -215,7 +222,7 @@ pnr-gate-test: pnr-netlist
 	@mkdir -p $(PNR_GATE)/tb
 	sed -e '/checkers\//{/dvl_port_checker/!d}' -e 's|^+incdir+|+incdir+$(CURDIR)/dv/|' -e '/^[^+]/s|^|$(CURDIR)/dv/|' \
 		dv/tb.f > $(PNR_GATE)/tb.f
-	$(VERILATOR_TB) -Wno-lint -Wno-style $(PNR_PARAMS:%=-G%) $(ASAP7_COMB_MODELS) $(ASAP7_CELLS)/dff.v \
+	$(VERILATOR_TB) -Wno-lint -Wno-style $(PNR_PARAMS:%=-G%) $(ASAP7_COMB_MODELS) $(ASAP7_CELLS)/dff.v dv/gate/dvl_gate_flops.v \
 		$(ASAP7_CELLS)/empty.v $(PNR_GATE)/dvl_top_gate.v -F $(PNR_GATE)/tb.f --Mdir $(PNR_GATE)/tb \
 		> $(PNR_GATE)/tb_build.log 2>&1 || { tail -20 $(PNR_GATE)/tb_build.log; exit 1; }
 	$(PNR_GATE)/tb/Vdvl_tb_top +TEST=$(PNR_TEST) +SEED=$(PNR_SEED) $(PNR_ARGS) +verilator+rand+reset+2 \

@@ -733,6 +733,126 @@ each with its reason in the table.
 CI runs the rows of all seven units. The equivalence proofs are not rerun
 there.
 
+Layout and gate-level runs
+--------------------------
+
+``make pnr`` (outside CI) takes the x_small build through the stock
+OpenROAD flow for ASAP7, from ``syn/pnr/config.mk`` and
+``syn/pnr/constraints.sdc``, and runs two checks on the synthesized netlist
+of its whole top. ``FLOW_HOME`` must name the flow, and a missing tool, file
+or report fails the target.
+
+The whole x_small top synthesizes to 288,312 cells in the flow, and the
+machine routes about 30,000 cells in an hour, so the layout is done unit by
+unit at the x_small sizes. ``PNR_UNITS`` lists the units laid out, and
+``PNR_UNIT`` selects one (``make pnr-unit PNR_UNIT=axi``). Every unit gets
+the same configuration and constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - synthesis
+     - slang front end, ``-noabc`` in the coarse pass, no adder map
+   * - clock
+     - 2,500 ps on ``clk``, propagated after clock tree synthesis
+   * - inputs other than ``clk``, ``rst`` included
+     - 500 ps maximum and 50 ps minimum input delay, driven by
+       ``BUFx2_ASAP7_75t_R``
+   * - outputs
+     - 500 ps maximum and 50 ps minimum output delay, 3.898 fF load
+   * - corners
+     - synthesis maps to the WC libraries (SS, 0.63 V, 100 C), and WC and
+       BC (FF, 0.77 V, 25 C) are both timed
+   * - floorplan
+     - 45% core utilization, square core, 2 um margin, placement density 0.6
+
+The constraints carry no false path or multicycle path. After the flow,
+``syn/pnr/check.tcl`` reads the routed design with its extracted
+parasitics and ``syn/pnr/report.py`` fails the unit unless every signal net
+with two or more pins has a routed wire, the detailed router's final
+violation count is zero, the worst setup and hold slack are not negative at
+either corner, and ``check_setup`` reports nothing. Each unit's figures go
+to ``report.txt`` in its run folder, with the run time and peak memory of
+the flow's steps.
+
+The gate-level checks use the flow's synthesized netlist of the whole top.
+``syn/pnr/gate_wrap.py`` renames it ``dvl_top_gate`` and puts a
+``dvl_top`` with the RTL's ports around it, so both testbenches instantiate
+it unchanged.
+
+* ``make pnr-gate-reset`` runs ``dv/gate/dvl_gate_reset_tb.v`` in Icarus
+  Verilog with the platform's RVT cell models, whose flops start unknown.
+  Every input is held idle and known, ``rst`` is held for 8 cycles, and the
+  control outputs (every valid and ready, ``idle``, ``s_apb_pready`` and
+  ``s_apb_pslverr``) must be unknown before the first clock, known at the
+  end of reset and in each of the 32 idle cycles after it, with ``idle``
+  high. The number of unknown bits left on the data outputs is printed.
+* ``make pnr-gate-test`` builds the top-level testbench under Verilator on
+  the netlist and runs ``us_store`` on seed 32 with ``+OPS=40``
+  (``PNR_TEST``, ``PNR_SEED`` and ``PNR_ARGS`` change it). The bound
+  checkers of the units name RTL signals, so only the port checker is
+  bound. Verilator cannot read the platform's flop model, so
+  ``dv/gate/dvl_gate_flops.v`` models the one flop cell that synthesis uses.
+
+``make pnr-sizes`` counts the generic gates and flops of every module with
+the hierarchy kept. The counts run below the flow's cells (207,446 against
+288,312 for the whole top) and decide what can be laid out here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - generic gates
+     - layout
+   * - ``dvl_axi``
+     - 1,000
+     - routed, below
+   * - ``dvl_opq``
+     - 11,200
+     - not run yet
+   * - ``dvl_tlb``
+     - 20,400
+     - not run yet
+   * - ``dvl_trk`` (both RAMs as flops)
+     - 20,900
+     - not run yet
+   * - ``dvl_ldal``
+     - 20,700
+     - not run yet
+   * - ``dvl_agen``
+     - 29,500
+     - not run yet
+   * - ``dvl_stb``
+     - 103,800 (``dvl_stb_seg`` 33,200)
+     - too large to route here at any supported size
+
+Results of the runs so far, each from ``make pnr-unit``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells after synthesis
+     - cells after routing
+     - DRC, unrouted nets
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - run time, peak memory
+   * - ``dvl_axi``
+     - 2,266
+     - 3,104
+     - 0, 0
+     - +1,533.6, +7.4
+     - +1,782.3, +23.4
+     - 40 min, 1.7 GB
+
+On the synthesized x_small top (288,312 cells), ``make pnr-gate-reset``
+passes: every control output is unknown before the first clock and known
+from the end of reset on, and 342 data output bits are still unknown 32
+cycles after reset, which is allowed because their valids are low.
+
 Not yet covered
 ---------------
 

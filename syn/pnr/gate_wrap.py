@@ -30,7 +30,7 @@ netlist, count = re.subn(r"^module dvl_top\s*\(", "module dvl_top_gate(", netlis
 if count != 1:
     sys.exit(f"gate_wrap: expected one module dvl_top in {args.netlist}, found {count}")
 gate_header = re.search(r"^module dvl_top_gate\(.*?\);", netlist, re.S | re.M).group(0)
-gate_ports = set(re.findall(r"\w+", gate_header.split("(", 1)[1]))
+gate_ports = {name.strip() for name in gate_header.split("(", 1)[1].rsplit(")", 1)[0].split(",")}
 missing = [port for port in ports if port not in gate_ports]
 if missing:
     sys.exit("gate_wrap: netlist lacks ports " + " ".join(missing))
