@@ -132,7 +132,7 @@ synth:
 # synthesized top (outside CI)
 
 PNR_CFG ?= x_small
-PNR_UNITS ?= axi opq tlb trk ldal agen
+PNR_UNITS ?= axi opq tlb trk ldal agen stb
 PNR_UNIT ?= top
 PNR_CORES ?= 2
 PNR_TEST ?= us_store
@@ -154,7 +154,10 @@ VVP ?= vvp
 
 .PHONY: pnr pnr-units pnr-unit pnr-flow pnr-flow-synth pnr-check pnr-sizes pnr-netlist pnr-gate-reset pnr-gate-test
 
-pnr: pnr-units pnr-gate-reset pnr-gate-test
+pnr:
+	$(MAKE) --no-print-directory pnr-units
+	$(MAKE) --no-print-directory pnr-gate-reset
+	$(MAKE) --no-print-directory pnr-gate-test
 	@cat $(PNR_GATE)/reset.txt
 	@grep -h "^TEST PASSED" $(PNR_GATE)/test.log
 
@@ -169,7 +172,9 @@ pnr-units:
 	done; \
 	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
 
-pnr-unit: pnr-flow pnr-check
+pnr-unit:
+	$(MAKE) --no-print-directory pnr-flow
+	$(MAKE) --no-print-directory pnr-check
 
 pnr-flow:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }

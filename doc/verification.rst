@@ -744,9 +744,11 @@ or report fails the target.
 
 The whole x_small top synthesizes to 288,312 cells in the flow, and the
 machine routes about 30,000 cells in an hour, so the layout is done unit by
-unit at the x_small sizes. ``PNR_UNITS`` lists the units laid out, and
-``PNR_UNIT`` selects one (``make pnr-unit PNR_UNIT=axi``). Every unit gets
-the same configuration and constraints.
+unit at the x_small sizes. ``PNR_UNITS`` lists the units laid out (all
+seven by default), and ``PNR_UNIT`` selects one (``make pnr-unit
+PNR_UNIT=axi``). Every unit gets the same configuration and constraints.
+The layouts run one after another, and a failed unit fails the target once
+all have run.
 
 .. list-table::
    :header-rows: 1
