@@ -105,13 +105,14 @@ The performance rows are measured by `make test`, which fails on a missed target
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (288,312 cells) | `make pnr-gate-reset` |
+| one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | not run, because the Verilator build was still in its front end after 29 minutes | `make pnr-gate-test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +225.4 ps (591,081 cells, 74,229 um2 without the two RAMs) | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
 The worst setup paths of that run go from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags (`u_trk.buf_refs_reg`) through the compare with the lines of a write response (+225.4 ps), then the element generators' 64-bit adds (+226.9 ps). The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +778.1 ps. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build is 288,312 cells in the OpenROAD flow, beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `dvl_axi` took 40 minutes with a peak of 1.7 GB on two threads. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesizes to 288,312 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `dvl_axi` took 40 minutes with a peak of 1.7 GB on two threads. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
 
@@ -119,7 +120,7 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here.
+- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. No top-level test has run on the synthesized netlist yet, because its Verilator build does not finish in the time a run here has.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
 - Among parked loads waiting for a free walk slot the lowest park entry leaves first, not the oldest, which can delay the write-back head. A request in T1 during a TLB fill is replayed once even on a hit.
 - `dvl_stb.v` is about 900 lines, beyond the 600-line guideline, and its segment path relies on a registered straddle mark that lags its run by a cycle, which the segment field passes always cover but no assertion checks.
