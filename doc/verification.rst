@@ -855,9 +855,8 @@ passes: every control output is unknown before the first clock and known
 from the end of reset on, and 342 data output bits are still unknown 32
 cycles after reset, which is allowed because their valids are low.
 ``make pnr-gate-test`` has not run to the end. Its Verilator build of the
-same netlist was still in the front end after 29 minutes, at 2.7 GB, with
-``-O0`` as well, and was stopped, so no top-level test has run on a
-synthesized netlist yet.
+same netlist was still in the front end after 29 minutes, at 2.7 GB, and
+was stopped, so no top-level test has run on a synthesized netlist yet.
 
 Not yet covered
 ---------------
