@@ -161,7 +161,7 @@ pnr:
 	@cat $(PNR_GATE)/reset.txt
 	@grep -h "^TEST PASSED" $(PNR_GATE)/test.log
 
-# one layout at a time; every unit runs, and a failed one fails the target at the end
+# one layout at a time, and a failed unit fails the target once every unit has run
 pnr-units:
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
@@ -221,8 +221,8 @@ pnr-gate-reset: pnr-netlist
 	$(VVP) -n $(PNR_GATE)/reset.vvp > $(PNR_GATE)/reset.txt
 	@grep -q "^GATE RESET PASSED" $(PNR_GATE)/reset.txt || { cat $(PNR_GATE)/reset.txt; exit 1; }
 
-# one top-level test on the same netlist; the bound checkers of the units need the rtl hierarchy,
-# so only the port checker is kept
+# one top-level test on the same netlist, with the port checker only, because the bound checkers
+# of the units need the rtl hierarchy
 pnr-gate-test: pnr-netlist
 	@mkdir -p $(PNR_GATE)/tb
 	sed -e '/checkers\//{/dvl_port_checker/!d}' -e 's|^+incdir+|+incdir+$(CURDIR)/dv/|' -e '/^[^+]/s|^|$(CURDIR)/dv/|' \

@@ -1,4 +1,4 @@
-# run by the flow's run target after finish; writes one line a figure to PNR_CHECK_OUT
+# run by the flow's run target after finish, one figure a line in PNR_CHECK_OUT
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(PNR_CHECK_ODB) $::env(PNR_CHECK_SDC)
 set_propagated_clock [all_clocks]
@@ -61,7 +61,7 @@ foreach scene $::env(CORNERS) {
   }
 }
 
-# every port has both a minimum and a maximum delay
+# unconstrained endpoints, unclocked flops and loops
 check_setup -verbose > $::env(REPORTS_DIR)/dvl_check_setup.rpt
 set fh [open $::env(REPORTS_DIR)/dvl_check_setup.rpt r]
 set setup_text [string trim [read $fh]]

@@ -1,5 +1,5 @@
-# read by the OpenROAD flow as DESIGN_CONFIG; PNR_CFG names the build file in rtl/ and
-# PNR_UNIT the module laid out (top, or a unit such as tlb)
+# read by the OpenROAD flow as DESIGN_CONFIG
+# PNR_CFG names the build file in rtl/, and PNR_UNIT the module laid out (top, or a unit such as tlb)
 PNR_CFG ?= x_small
 PNR_UNIT ?= top
 
