@@ -848,7 +848,7 @@ Results of the runs so far, each from ``make pnr-unit``:
      - 0, 0
      - +1,533.6, +7.4
      - +1,782.3, +23.4
-     - 24 min, 1.8 GB
+     - 24 min, 1.7 GB
 
 On the synthesized x_small top (288,312 cells), ``make pnr-gate-reset``
 passes: every control output is unknown before the first clock and known

@@ -112,7 +112,7 @@ Rates are counted between the first and the last R beat of a stream of at least 
 
 The worst setup paths of that run go from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags (`u_trk.buf_refs_reg`) through the compare with the lines of a write response (+225.4 ps), then the element generators' 64-bit adds (+226.9 ps). The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +778.1 ps. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesizes to 288,312 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.8 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesizes to 288,312 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
 
