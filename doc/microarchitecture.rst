@@ -609,6 +609,31 @@ The gather slot takes the next line as soon as the line buffer has taken the
 previous one, so the rows of the next transaction are read while the
 previous write waits for its B response.
 
+The unit is built from five modules. ``dvl_stb`` holds the intake, the
+gather slot with its row reads and line assembly, the write awaiting its
+response and the completion. The submodules are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instance
+     - content
+   * - ``dvl_stb_map``
+     - ``u_map``
+     - line strobes and byte sources of a pass-2 line
+   * - ``dvl_stb_seg``
+     - ``u_seg``
+     - segment gather, one field pass at a time
+   * - ``dvl_stb_join``
+     - ``u_join``
+     - where a gathered run goes: a move into an empty line buffer, a join
+       with the transaction in it, or a split that leaves the rest of the
+       run in the gather slot
+   * - ``dvl_stb_line``
+     - ``u_line``
+     - line buffer, non-idempotent cursor, AW and W channels
+
 ``dvl_stb_map`` turns the payload of a line into line strobes and, for every
 line byte, the byte of a source vector that supplies it. The source vector is
 a window of register-group bytes starting at ``src_base``.
@@ -659,11 +684,15 @@ by entry for an element map.
      - content
    * - ``gat_*``
      - gather slot: payload, strobes, byte sources, rows requested and
-       received, row data, segment spans of the entries
+       received, row data
    * - ``u_seg``
      - segment gather: state, field pass, first segment and field, byte
        fields and window sources, assembled line
-   * - ``lb_*``
+   * - ``u_join``
+     - the registered join decision (``join_*``, ``merge_*``, ``rest_*``),
+       the straddle flags and tail start (``tail_*``, ``head_any_reg``) and
+       the segment spans of the entries (``gat_span_*``)
+   * - ``u_line.lb_*``
      - line buffer: strobes and data of one or two lines, first element and
        address, entries and cursor for non-idempotent lines
    * - ``txn_*``

@@ -16,6 +16,8 @@ dvl_ldal_seg.v
 dvl_skid.v
 dvl_stb_map.v
 dvl_stb_seg.v
+dvl_stb_join.v
+dvl_stb_line.v
 dvl_stb.v
 dvl_axi.v
 dvl_tlb_array.v

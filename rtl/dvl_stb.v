@@ -175,13 +175,8 @@ module dvl_stb #(
   localparam GB_W = $clog2(VLEN);
   localparam GROW_W = GB_W - RB_LOG;
   localparam GREG_W = 3;
-  localparam BEAT_LOG = $clog2(BEAT_BYTES);
   localparam IDX_W = $clog2(WIN_BYTES) + 1;
-  localparam [2:0] SIZE_PORT = AXI_SIZE[2:0];
   localparam [RD_W-1:0] RD_ONE = {{RD_W - 1{1'b0}}, 1'b1};
-  localparam TBEAT_W = $clog2(2 * BEATS);
-  localparam [TBEAT_W-1:0] LAST_TWO = {TBEAT_W{1'b1}};
-  localparam [TBEAT_W-1:0] LAST_ONE = BEATS[TBEAT_W-1:0] - 1'b1;
 
   // intake
   wire squash_in = s_flush_valid && age_younger(sp_age, s_flush_age);
@@ -353,219 +348,6 @@ module dvl_stb #(
     end
   end
 
-  // line buffer, one transaction of one or two lines being formed or written
-  reg lb_valid_reg;
-  reg lb_two_reg;
-  reg [AGE_W-1:0] lb_age_reg;
-  reg [`DVL_FILL_W-1:0] lb_fill_reg;
-  reg [`DVL_CAUSE_W-1:0] lb_cause_reg;
-  reg [LINE_W-1:0] lb_line_reg;
-  reg lb_ni_reg;
-  reg lb_last_reg;
-  reg lb_emap_reg;
-  reg lb_seg_reg;
-  reg [VL_W-1:0] lb_segment_reg;
-  reg [VL_W-1:0] lb_elem_reg;
-  reg [MAP_W-1:0] lb_map_reg;
-  reg [63:0] lb_map_hi_reg;
-  reg [63:0] lb_vaddr_reg;
-  reg [RUN_MAX-1:0] lb_ent_valid_reg;
-  reg [RUN_MAX*6-1:0] lb_ent_ofs_reg;
-  reg [1:0] lb_eew_reg;
-  reg [1023:0] lb_data_reg;
-  reg lb_aw_done_reg;
-  reg [TBEAT_W-1:0] lb_beat_reg;
-
-  // element cursor for non-idempotent lines
-  reg [5:0] lb_cur_reg;
-  reg [2:0] lb_ent_reg;
-  reg [VL_W-1:0] lb_cur_elem_reg;
-  reg [VL_W-1:0] lb_cur_segment_reg;
-  reg [2:0] lb_cur_field_reg;
-
-  wire lb_live = lb_valid_reg && lb_fill_reg == `DVL_FILL_LIVE;
-
-  // a segment that runs into the next line of its page is written in one burst with that line.
-  // such a segment starts its own transaction, so it is cut from the run that brings its first
-  // bytes unless the transaction it would join already holds that next line
-  wire seg_join_line = gat_seg_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg;
-  wire seg_fwd_line = seg_join_line && gat_vaddr_reg[11:6] != 6'h3f;
-  wire [63:0] gat_tail = seg_fwd_line ? gat_strb_reg & seg_fwd : 64'd0;
-  wire [63:0] gat_head = gat_strb_reg & ~gat_tail;
-  wire tail_any = |gat_tail;
-  wire head_any = |gat_head;
-
-  // the move into the line buffer takes these flags and the tail start registered, to keep them off
-  // sp_ready and the segment split. they lag the run by a cycle, which a segment line never meets
-  // because its field passes take longer, and a new line clears the flags
-  reg tail_any_reg;
-  reg head_any_reg;
-  reg [2:0] tail_index_reg;
-  reg [5:0] tail_ofs_reg;
-  reg [5:0] tail_count_reg;
-
-  // elements of the next run join the transaction while they are on its lines and write none of
-  // its bytes, so the transaction waits until the next run is known. a run whose later element
-  // repeats a byte leaves that element and the rest of the run for the next transaction
-  wire join_same = gat_line_reg == lb_line_reg;
-  wire join_next = lb_two_reg && gat_line_reg[LINE_W-1:6] == lb_line_reg[LINE_W-1:6]
-      && gat_line_reg[5:0] == lb_line_reg[5:0] + 6'd1;
-  wire [63:0] join_map = join_next ? lb_map_hi_reg : lb_map_reg[63:0];
-  wire tail_stop = !(join_same && lb_two_reg);
-
-  // a segment joins whole or not at all, so an entry is checked with the bytes of its own and
-  // the later fields of its segment. the first field that repeats a byte then stops the run at the
-  // first field of that segment, also when the repeating field comes in the next run
-  reg [2:0] span_field;
-  reg [6:0] span_end;
-  reg [RUN_MAX*64-1:0] span_lo;
-  reg [RUN_MAX*64-1:0] span_hi;
-  reg [RUN_MAX*64-1:0] gat_span_reg;
-  reg [RUN_MAX*64-1:0] gat_span_hi_reg;
-
-  always @* begin
-    for (i = 0; i < RUN_MAX; i = i + 1) begin
-      span_field = seg_fields[gat_ent_ofs_reg[i*6+:6]*3+:3];
-      span_end = {1'b0, gat_ent_ofs_reg[i*6+:6]}
-          + (({4'd0, sth_nf - span_field} + 7'd1) << gat_eew_reg);
-      span_lo[i*64+:64] = ({64{1'b1}} << gat_ent_ofs_reg[i*6+:6]) & ~({64{1'b1}} << span_end);
-      span_hi[i*64+:64] = span_end[6] ? ~({64{1'b1}} << span_end[5:0]) : 64'd0;
-    end
-  end
-
-  reg [7:0] gat_ones;
-  reg [RUN_MAX*64-1:0] gat_ent_mask;
-  reg [RUN_MAX*64-1:0] gat_ent_check;
-  reg [RUN_MAX-1:0] gat_ent_tail;
-  reg [RUN_MAX-1:0] gat_ent_hit;
-
-  always @* begin
-    case (gat_eew_reg)
-      2'd0: gat_ones = 8'h01;
-      2'd1: gat_ones = 8'h03;
-      2'd2: gat_ones = 8'h0f;
-      default: gat_ones = 8'hff;
-    endcase
-    for (i = 0; i < RUN_MAX; i = i + 1) begin
-      gat_ent_mask[i*64+:64] = {56'd0, gat_ones} << gat_ent_ofs_reg[i*6+:6];
-      gat_ent_check[i*64+:64] = gat_seg_reg ? gat_span_reg[i*64+:64] : gat_ent_mask[i*64+:64];
-      gat_ent_tail[i] = gat_ent_valid_reg[i] && (gat_ent_mask[i*64+:64] & gat_tail) != 64'd0;
-      gat_ent_hit[i] = gat_ent_valid_reg[i] && ((gat_ent_check[i*64+:64] & join_map) != 64'd0
-          || (gat_seg_reg && !tail_stop && (gat_span_hi_reg[i*64+:64] & lb_map_hi_reg) != 64'd0)
-          || (tail_stop && gat_ent_tail[i]));
-    end
-  end
-
-  // first element of the tail, found by byte group and then by byte to keep the search shallow
-  reg [7:0] tail_groups;
-
-  always @* begin
-    for (i = 0; i < 8; i = i + 1) begin
-      tail_groups[i] = |gat_tail[i*8+:8];
-    end
-  end
-
-  wire [2:0] tail_group = lowest_of_eight(tail_groups);
-  wire [5:0] tail_ofs = {tail_group, lowest_of_eight(gat_tail[tail_group*8+:8])};
-  wire [2:0] tail_index = lowest_of_eight(gat_ent_tail);
-
-  wire [5:0] tail_bytes = tail_ofs - gat_vaddr_reg[5:0];
-  wire [5:0] tail_count = gat_emap_reg ? {3'd0, tail_index - gat_ent_reg}
-      : tail_bytes >> gat_eew_reg;
-
-  wire [RUN_MAX-1:0] hit_first = gat_ent_hit & (~gat_ent_hit + {{RUN_MAX - 1{1'b0}}, 1'b1});
-  wire [RUN_MAX-1:0] join_ent = gat_ent_valid_reg & (hit_first - {{RUN_MAX - 1{1'b0}}, 1'b1})
-      & ~gat_ent_hit;
-  reg [63:0] join_strb;
-  reg [2:0] rest_index;
-
-  always @* begin
-    join_strb  = 64'd0;
-    rest_index = 3'd0;
-    for (i = 0; i < RUN_MAX; i = i + 1) begin
-      if (join_ent[i]) join_strb = join_strb | gat_ent_mask[i*64+:64];
-      if (hit_first[i]) rest_index = i[2:0];
-    end
-  end
-
-  wire [5:0] rest_ofs = gat_emap_reg ? gat_ent_ofs_reg[rest_index*6+:6] : tail_ofs;
-  wire [5:0] rest_count = gat_emap_reg ? {3'd0, rest_index - gat_ent_reg} : tail_count;
-  wire [63:0] join_bytes = tail_stop ? gat_head : gat_strb_reg;
-
-  wire join_open = gat_valid_reg && gat_fill_reg == `DVL_FILL_LIVE && !gat_ni_reg && lb_live
-      && !lb_ni_reg && !lb_aw_done_reg && gat_age_reg == lb_age_reg && (join_same || join_next);
-  wire join_now = join_open && (gat_emap_reg ? join_ent != {RUN_MAX{1'b0}}
-      : join_bytes != 64'd0 && (join_bytes & join_map) == 64'd0);
-  wire join_all_now = gat_emap_reg ? gat_ent_hit == {RUN_MAX{1'b0}} : !(tail_stop && tail_any);
-
-  // the decision is registered to keep it off the sp_ready and AW paths, and it is used only when
-  // nothing it depends on changed in the cycle before
-  reg join_fresh_reg;
-  reg join_reg;
-  reg join_all_reg;
-  reg [RUN_MAX-1:0] join_ent_reg;
-  reg [63:0] merge_strb_reg;
-  reg merge_hi_reg;
-  reg [2:0] rest_index_reg;
-  reg [5:0] rest_ofs_reg;
-  reg [5:0] rest_count_reg;
-
-  wire gat_join = join_fresh_reg && join_reg;
-  wire [63:0] merge_strb = merge_strb_reg;
-  // a segment run is known only once its straddle marks and spans are set, because they can stop
-  // a join
-  wire gat_known = !seg_join_line || seg_marked;
-  wire lb_next_known = lb_last_reg || lb_ni_reg
-      || (gat_valid_reg && gat_known && join_fresh_reg && !join_reg);
-
-  wire gat_move = gat_done && !lb_valid_reg;
-  wire gat_merge = gat_done && gat_join;
-  wire gat_split = gat_merge && !join_all_reg;
-  wire gat_cut = gat_move && head_any_reg && tail_any_reg;
-  assign gat_leave = (gat_move && !gat_cut) || (gat_merge && join_all_reg);
-
-  // the part of the run left in the gather slot. a cut needs an empty line buffer and a split a
-  // full one, so the buffer state picks the source and keeps gat_move off the segment split
-  wire gat_rest = gat_split || gat_cut;
-  wire [2:0] left_index = lb_valid_reg ? rest_index_reg : tail_index_reg;
-  wire [5:0] left_ofs = lb_valid_reg ? rest_ofs_reg : tail_ofs_reg;
-  wire [5:0] left_count = lb_valid_reg ? rest_count_reg : tail_count_reg;
-  wire [63:0] taken_strb = lb_valid_reg ? merge_strb_reg : gat_head;
-  wire [RUN_MAX-1:0] taken_ent = lb_valid_reg ? join_ent_reg : gat_ent_valid_reg & ~gat_ent_tail;
-
-  // element bytes at the cursor
-  reg [7:0] eew_ones;
-
-  always @* begin
-    case (lb_eew_reg)
-      2'd0: eew_ones = 8'h01;
-      2'd1: eew_ones = 8'h03;
-      2'd2: eew_ones = 8'h0f;
-      default: eew_ones = 8'hff;
-    endcase
-  end
-
-  wire [3:0] ent_next = {1'b0, lb_ent_reg} + 4'd1;
-  wire [RUN_MAX-1:0] ent_after = {RUN_MAX{1'b1}} << ent_next;
-  wire [5:0] ent_next_ofs = lb_ent_ofs_reg[ent_next[2:0]*6+:6];
-  wire [6:0] cur_end = {1'b0, lb_cur_reg} + ({6'd0, 1'b1} << lb_eew_reg);
-  wire [63:0] cur_mask = {56'd0, eew_ones} << lb_cur_reg;
-  wire [63:0] after_mask = {64{1'b1}} << cur_end;
-  wire cur_active = lb_emap_reg ? lb_ent_valid_reg[lb_ent_reg] : lb_map_reg[lb_cur_reg];
-  wire cur_final = lb_emap_reg ? (lb_ent_valid_reg & ent_after) == {RUN_MAX{1'b0}}
-      : (lb_map_reg & after_mask) == 64'd0;
-  wire [63:0] cur_vaddr = {lb_vaddr_reg[63:6], lb_cur_reg};
-  wire cur_field_wrap = lb_cur_field_reg == sth_nf;
-  wire [TBEAT_W-1:0] cur_beat;
-
-  generate
-    if (BEATS > 1) begin : g_beats
-      assign cur_beat = {1'b0, lb_cur_reg[5:BEAT_LOG]};
-    end else begin : g_one_beat
-      assign cur_beat = 1'b0;
-    end
-  endgenerate
-
   // transaction awaiting its response
   reg txn_valid_reg;
   reg [AGE_W-1:0] txn_age_reg;
@@ -582,35 +364,235 @@ module dvl_stb #(
   reg [`DVL_CAUSE_W-1:0] cpl_cause_reg;
   reg [VL_W-1:0] cpl_vstart_reg;
   reg [63:0] cpl_tval_reg;
+  reg cpl_set;
 
-  // commit gate, the line's op must be the committed head
-  wire head_ok = sth_valid && sth_committed && sth_age == lb_age_reg && !cpl_valid_reg;
+  // squash by flush, an uncommitted op never has a transaction
+  wire gat_squash = s_flush_valid && gat_valid_reg && age_younger(gat_age_reg, s_flush_age);
 
-  wire lb_skip = lb_live && lb_ni_reg && !lb_aw_done_reg && !cur_active;
+  // segment lines, gathered one field at a time
+  wire in_seg = sth_nf != 3'd0;
+  wire seg_start = sp_take && !cpl_set && in_seg;
+  wire seg_pass_load;
+  wire [GROW_W-1:0] seg_pass_row;
+  wire [RB_LOG-1:0] seg_pass_shift;
+  wire [NWIN-1:0] seg_pass_need;
+  wire [511:0] seg_data;
+  wire [VL_W-1:0] seg_segment;
+  wire [2:0] seg_field;
 
-  assign st_aw_valid = lb_live && !lb_aw_done_reg && !txn_valid_reg && head_ok && lb_next_known
-      && (!lb_ni_reg || cur_active);
-  assign st_aw_addr = {lb_line_reg, lb_ni_reg ? lb_cur_reg : 6'd0};
-  assign st_aw_two = lb_two_reg;
-  assign st_aw_single = lb_ni_reg;
-  assign st_aw_size = lb_ni_reg ? {1'b0, lb_eew_reg} : SIZE_PORT;
+  // run and line buffer state shared by the join decision and the line buffer
+  wire gat_move;
+  wire gat_merge;
+  wire gat_rest;
+  wire lb_next_known;
+  wire move_two;
+  wire [63:0] move_map;
+  wire join_all;
+  wire [63:0] merge_strb;
+  wire merge_hi;
+  wire [2:0] left_index;
+  wire [5:0] left_ofs;
+  wire [5:0] left_count;
+  wire [63:0] taken_strb;
+  wire [RUN_MAX-1:0] taken_ent;
 
-  wire aw_take = st_aw_valid && st_aw_ready;
+  wire aw_take;
+  wire w_take;
+  wire lb_squash;
+  wire lb_done_live;
+  wire lb_close;
+  wire lb_valid;
+  wire lb_live;
+  wire [AGE_W-1:0] lb_age;
+  wire [`DVL_FILL_W-1:0] lb_fill;
+  wire [`DVL_CAUSE_W-1:0] lb_cause;
+  wire [LINE_W-1:0] lb_line;
+  wire lb_ni;
+  wire lb_last;
+  wire lb_seg;
+  wire [VL_W-1:0] lb_segment;
+  wire [VL_W-1:0] lb_elem;
+  wire [63:0] lb_vaddr;
+  wire lb_two;
+  wire lb_aw_done;
+  wire [MAP_W-1:0] lb_map;
+  wire [63:0] lb_map_hi;
+  wire [VL_W-1:0] lb_cur_segment;
+  wire [VL_W-1:0] lb_cur_elem;
+  wire [63:0] cur_vaddr;
+  wire cur_final;
 
-  wire [MAP_W-1:0] w_map = lb_ni_reg ? lb_map_reg & cur_mask : lb_map_reg;
-  wire [127:0] w_strb = {lb_map_hi_reg, w_map[63:0]};
-  wire w_end = lb_ni_reg || lb_beat_reg == (lb_two_reg ? LAST_TWO : LAST_ONE);
+  dvl_stb_join #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_join (
+      .clk(clk),
+      .rst(rst),
+      .sth_nf(sth_nf),
+      .gat_valid(gat_valid_reg),
+      .gat_done(gat_done),
+      .gat_age(gat_age_reg),
+      .gat_fill(gat_fill_reg),
+      .gat_line(gat_line_reg),
+      .gat_ni(gat_ni_reg),
+      .gat_emap(gat_emap_reg),
+      .gat_seg(gat_seg_reg),
+      .gat_vaddr(gat_vaddr_reg[11:0]),
+      .gat_ent(gat_ent_reg),
+      .gat_strb(gat_strb_reg),
+      .gat_ent_valid(gat_ent_valid_reg),
+      .gat_ent_ofs(gat_ent_ofs_reg),
+      .gat_eew(gat_eew_reg),
+      .lb_valid(lb_valid),
+      .lb_live(lb_live),
+      .lb_age(lb_age),
+      .lb_line(lb_line),
+      .lb_ni(lb_ni),
+      .lb_last(lb_last),
+      .lb_two(lb_two),
+      .lb_aw_done(lb_aw_done),
+      .lb_map(lb_map),
+      .lb_map_hi(lb_map_hi),
+      .seg_fwd(seg_fwd),
+      .seg_marked(seg_marked),
+      .seg_fields(seg_fields),
+      .sp_take(sp_take),
+      .seg_pass_load(seg_pass_load),
+      .gat_squash(gat_squash),
+      .cpl_set(cpl_set),
+      .lb_squash(lb_squash),
+      .lb_done_live(lb_done_live),
+      .lb_close(lb_close),
+      .aw_take(aw_take),
+      .w_take(w_take),
+      .gat_move(gat_move),
+      .gat_merge(gat_merge),
+      .gat_leave(gat_leave),
+      .gat_rest(gat_rest),
+      .lb_next_known(lb_next_known),
+      .move_two(move_two),
+      .move_map(move_map),
+      .join_all(join_all),
+      .merge_strb(merge_strb),
+      .merge_hi(merge_hi),
+      .left_index(left_index),
+      .left_ofs(left_ofs),
+      .left_count(left_count),
+      .taken_strb(taken_strb),
+      .taken_ent(taken_ent)
+  );
 
-  assign st_w_valid = lb_live && lb_aw_done_reg;
-  assign st_w_data  = lb_data_reg[lb_beat_reg*AXI_DATA_W+:AXI_DATA_W];
-  assign st_w_strb  = w_strb[lb_beat_reg*BEAT_BYTES+:BEAT_BYTES];
+  wire [511:0] gat_data = gat_seg_reg ? seg_data : line_data;
 
-  wire w_take = st_w_valid && st_w_ready;
-  wire lb_step = (w_take && w_end && lb_ni_reg) || lb_skip;
-  wire lb_done_live = (w_take && w_end && !lb_ni_reg) || (lb_step && cur_final);
-
-  // end and fault lines close once every earlier write has its response
-  wire lb_close = lb_valid_reg && !lb_live && !txn_valid_reg && head_ok;
+  dvl_stb_line #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_line (
+      .clk(clk),
+      .rst(rst),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_age(s_flush_age),
+      .sth_valid(sth_valid),
+      .sth_age(sth_age),
+      .sth_committed(sth_committed),
+      .sth_nf(sth_nf),
+      .gat_move(gat_move),
+      .gat_merge(gat_merge),
+      .gat_squash(gat_squash),
+      .gat_age(gat_age_reg),
+      .gat_fill(gat_fill_reg),
+      .gat_cause(gat_cause_reg),
+      .gat_line(gat_line_reg),
+      .gat_ni(gat_ni_reg),
+      .gat_last(gat_last_reg),
+      .gat_emap(gat_emap_reg),
+      .gat_seg(gat_seg_reg),
+      .gat_elem(gat_elem_reg),
+      .gat_vaddr(gat_vaddr_reg),
+      .gat_ent(gat_ent_reg),
+      .gat_ent_valid(gat_ent_valid_reg),
+      .gat_ent_ofs(gat_ent_ofs_reg),
+      .gat_eew(gat_eew_reg),
+      .gat_data(gat_data),
+      .seg_segment(seg_segment),
+      .seg_field(seg_field),
+      .move_two(move_two),
+      .move_map(move_map),
+      .join_all(join_all),
+      .merge_strb(merge_strb),
+      .merge_hi(merge_hi),
+      .lb_next_known(lb_next_known),
+      .txn_valid(txn_valid_reg),
+      .cpl_valid(cpl_valid_reg),
+      .cpl_set(cpl_set),
+      .st_aw_valid(st_aw_valid),
+      .st_aw_ready(st_aw_ready),
+      .st_aw_addr(st_aw_addr),
+      .st_aw_two(st_aw_two),
+      .st_aw_single(st_aw_single),
+      .st_aw_size(st_aw_size),
+      .st_w_valid(st_w_valid),
+      .st_w_ready(st_w_ready),
+      .st_w_data(st_w_data),
+      .st_w_strb(st_w_strb),
+      .aw_take(aw_take),
+      .w_take(w_take),
+      .lb_squash(lb_squash),
+      .lb_done_live(lb_done_live),
+      .lb_close(lb_close),
+      .lb_valid(lb_valid),
+      .lb_live(lb_live),
+      .lb_age(lb_age),
+      .lb_fill(lb_fill),
+      .lb_cause(lb_cause),
+      .lb_line(lb_line),
+      .lb_ni(lb_ni),
+      .lb_last(lb_last),
+      .lb_seg(lb_seg),
+      .lb_segment(lb_segment),
+      .lb_elem(lb_elem),
+      .lb_vaddr(lb_vaddr),
+      .lb_two(lb_two),
+      .lb_aw_done(lb_aw_done),
+      .lb_map(lb_map),
+      .lb_map_hi(lb_map_hi),
+      .lb_cur_segment(lb_cur_segment),
+      .lb_cur_elem(lb_cur_elem),
+      .cur_vaddr(cur_vaddr),
+      .cur_final(cur_final)
+  );
 
   assign st_b_ready = txn_valid_reg && !cpl_valid_reg;
   wire b_take = st_b_valid && st_b_ready;
@@ -619,7 +601,6 @@ module dvl_stb #(
   assign st_wdone_line  = txn_line_reg;
   assign st_wdone_two   = txn_two_reg;
 
-  reg cpl_set;
   reg [1:0] cpl_status_next;
   reg [`DVL_CAUSE_W-1:0] cpl_cause_next;
   reg [VL_W-1:0] cpl_vstart_next;
@@ -644,15 +625,15 @@ module dvl_stb #(
         cpl_set = txn_last_reg;
       end
     end else if (lb_close) begin
-      cpl_age_next = lb_age_reg;
-      if (lb_fill_reg == `DVL_FILL_FAULT) begin
+      cpl_age_next = lb_age;
+      if (lb_fill == `DVL_FILL_FAULT) begin
         cpl_set = 1'b1;
         cpl_status_next = `DVL_CPL_TRAP;
-        cpl_cause_next = lb_cause_reg;
-        cpl_vstart_next = lb_seg_reg ? lb_segment_reg : lb_elem_reg;
-        cpl_tval_next = lb_vaddr_reg;
+        cpl_cause_next = lb_cause;
+        cpl_vstart_next = lb_seg ? lb_segment : lb_elem;
+        cpl_tval_next = lb_vaddr;
       end else begin
-        cpl_set = lb_last_reg;
+        cpl_set = lb_last;
       end
     end
   end
@@ -665,20 +646,6 @@ module dvl_stb #(
   assign st_cpl_cause  = cpl_cause_reg;
   assign st_cpl_vstart = cpl_vstart_reg;
   assign st_cpl_tval   = cpl_tval_reg;
-
-  // squash by flush, an uncommitted op never has a transaction
-  wire gat_squash = s_flush_valid && gat_valid_reg && age_younger(gat_age_reg, s_flush_age);
-
-  // segment lines, gathered one field at a time
-  wire in_seg = sth_nf != 3'd0;
-  wire seg_start = sp_take && !cpl_set && in_seg;
-  wire seg_pass_load;
-  wire [GROW_W-1:0] seg_pass_row;
-  wire [RB_LOG-1:0] seg_pass_shift;
-  wire [NWIN-1:0] seg_pass_need;
-  wire [511:0] seg_data;
-  wire [VL_W-1:0] seg_segment;
-  wire [2:0] seg_field;
 
   dvl_stb_seg #(
       .VLEN(VLEN),
@@ -732,9 +699,6 @@ module dvl_stb #(
       .fields(seg_fields)
   );
 
-  wire [511:0] gat_data = gat_seg_reg ? seg_data : line_data;
-  wire lb_squash = s_flush_valid && lb_valid_reg && age_younger(lb_age_reg, s_flush_age);
-
   // control state
   always @(posedge clk) begin
     if (rst) begin
@@ -743,21 +707,10 @@ module dvl_stb #(
       gat_got_reg <= {NWIN{1'b0}};
       rq_valid_reg <= 1'b0;
       rd_out_reg <= {RD_W{1'b0}};
-      lb_valid_reg <= 1'b0;
-      lb_aw_done_reg <= 1'b0;
-      lb_beat_reg <= {TBEAT_W{1'b0}};
       txn_valid_reg <= 1'b0;
       cpl_valid_reg <= 1'b0;
       stop_valid_reg <= 1'b0;
-      join_fresh_reg <= 1'b0;
-      tail_any_reg <= 1'b0;
     end else begin
-      tail_any_reg <= !sp_take && tail_any;
-
-      join_fresh_reg <= !(sp_take || gat_move || gat_leave || gat_split || gat_squash || cpl_set
-          || lb_squash || lb_done_live || lb_close || aw_take || w_take
-          || (seg_pass_load && !seg_marked));
-
       // row reads in flight, the held request included
       case ({
         rq_load, m_lrdd_rvalid
@@ -782,26 +735,6 @@ module dvl_stb #(
         end else begin
           if (rq_load) gat_sent_reg <= gat_sent_reg | unsent_first;
           if (rsp_keep) gat_got_reg <= gat_got_reg | waiting_first;
-        end
-      end
-
-      // line buffer
-      if (gat_move && !gat_squash && !cpl_set) begin
-        lb_valid_reg <= 1'b1;
-        lb_aw_done_reg <= 1'b0;
-        lb_beat_reg <= {TBEAT_W{1'b0}};
-      end else if (lb_squash || cpl_set || lb_done_live || lb_close) begin
-        lb_valid_reg <= 1'b0;
-        lb_aw_done_reg <= 1'b0;
-        lb_beat_reg <= {TBEAT_W{1'b0}};
-      end else begin
-        if (aw_take) begin
-          lb_aw_done_reg <= 1'b1;
-          lb_beat_reg <= lb_ni_reg ? cur_beat : {TBEAT_W{1'b0}};
-        end
-        if (w_take) begin
-          if (w_end) lb_aw_done_reg <= 1'b0;
-          else lb_beat_reg <= lb_beat_reg + 1'b1;
         end
       end
 
@@ -859,21 +792,6 @@ module dvl_stb #(
       gat_ent_valid_reg <= gat_ent_valid_reg & ~taken_ent;
     end
 
-    head_any_reg <= head_any;
-    gat_span_reg <= span_lo;
-    gat_span_hi_reg <= span_hi;
-    tail_index_reg <= tail_index;
-    tail_ofs_reg <= tail_ofs;
-    tail_count_reg <= tail_count;
-    join_reg <= join_now;
-    join_all_reg <= join_all_now;
-    join_ent_reg <= join_ent;
-    merge_strb_reg <= gat_emap_reg ? join_strb : join_bytes;
-    merge_hi_reg <= join_next;
-    rest_index_reg <= rest_index;
-    rest_ofs_reg <= rest_ofs;
-    rest_count_reg <= rest_count;
-
     if (rq_load) begin
       rq_preg_reg <= req_preg;
       rq_row_reg  <= req_row;
@@ -883,56 +801,13 @@ module dvl_stb #(
       if (rsp_keep && waiting_first[i]) gat_rows_reg[i*ROW_BITS+:ROW_BITS] <= m_lrdd_rdata;
     end
 
-    if (gat_move) begin
-      lb_age_reg <= gat_age_reg;
-      lb_fill_reg <= gat_fill_reg;
-      lb_cause_reg <= gat_cause_reg;
-      lb_line_reg <= gat_line_reg;
-      lb_ni_reg <= gat_ni_reg;
-      lb_last_reg <= gat_last_reg;
-      lb_emap_reg <= gat_emap_reg;
-      lb_seg_reg <= gat_seg_reg;
-      lb_segment_reg <= seg_segment;
-      lb_cur_segment_reg <= seg_segment;
-      lb_cur_field_reg <= seg_field;
-      lb_elem_reg <= gat_elem_reg;
-      lb_two_reg <= tail_any_reg && !head_any_reg;
-      lb_map_reg <= gat_cut ? gat_head : gat_strb_reg;
-      lb_map_hi_reg <= 64'd0;
-      lb_vaddr_reg <= gat_vaddr_reg;
-      lb_ent_valid_reg <= gat_ent_valid_reg;
-      lb_ent_ofs_reg <= gat_ent_ofs_reg;
-      lb_eew_reg <= gat_eew_reg;
-      lb_data_reg[511:0] <= gat_data;
-      lb_cur_reg <= gat_vaddr_reg[5:0];
-      lb_ent_reg <= gat_ent_reg;
-      lb_cur_elem_reg <= gat_elem_reg;
-    end else begin
-      if (gat_merge) begin
-        if (join_all_reg) lb_last_reg <= gat_last_reg;
-        if (merge_hi_reg) lb_map_hi_reg <= lb_map_hi_reg | merge_strb;
-        else lb_map_reg <= lb_map_reg | merge_strb;
-        for (i = 0; i < 64; i = i + 1) begin
-          if (merge_strb[i] && !merge_hi_reg) lb_data_reg[i*8+:8] <= gat_data[i*8+:8];
-          if (merge_strb[i] && merge_hi_reg) lb_data_reg[512+i*8+:8] <= gat_data[i*8+:8];
-        end
-      end
-      if (lb_step) begin
-        lb_cur_reg <= lb_emap_reg ? ent_next_ofs : cur_end[5:0];
-        lb_ent_reg <= ent_next[2:0];
-        lb_cur_elem_reg <= lb_cur_elem_reg + {{VL_W - 1{1'b0}}, 1'b1};
-        lb_cur_field_reg <= cur_field_wrap ? 3'd0 : lb_cur_field_reg + 3'd1;
-        if (cur_field_wrap) lb_cur_segment_reg <= lb_cur_segment_reg + {{VL_W - 1{1'b0}}, 1'b1};
-      end
-    end
-
     if (aw_take) begin
-      txn_age_reg <= lb_age_reg;
-      txn_vstart_reg <= lb_seg_reg ? (lb_ni_reg ? lb_cur_segment_reg : lb_segment_reg)
-          : (lb_ni_reg ? lb_cur_elem_reg : lb_elem_reg);
-      txn_vaddr_reg <= lb_ni_reg ? cur_vaddr : lb_vaddr_reg;
-      txn_last_reg <= lb_last_reg && (!lb_ni_reg || cur_final);
-      txn_line_reg <= lb_line_reg;
+      txn_age_reg <= lb_age;
+      txn_vstart_reg <= lb_seg ? (lb_ni ? lb_cur_segment : lb_segment)
+          : (lb_ni ? lb_cur_elem : lb_elem);
+      txn_vaddr_reg <= lb_ni ? cur_vaddr : lb_vaddr;
+      txn_last_reg <= lb_last && (!lb_ni || cur_final);
+      txn_line_reg <= lb_line;
       txn_two_reg <= st_aw_two;
     end
 
@@ -946,7 +821,7 @@ module dvl_stb #(
     end
   end
 
-  assign idle = !gat_valid_reg && !lb_valid_reg && !txn_valid_reg && !cpl_valid_reg
+  assign idle = !gat_valid_reg && !lb_valid && !txn_valid_reg && !cpl_valid_reg
       && rd_out_reg == {RD_W{1'b0}};
 
   // mode and segment fields serve the segment payloads

@@ -66,10 +66,10 @@ module dvl_stb_checker #(
     st_cpl_cause,
     st_cpl_vstart,
     st_cpl_tval,
-    lb_age_reg,
-    lb_ni_reg,
-    lb_elem_reg,
-    lb_cur_elem_reg,
+    lb_age,
+    lb_ni,
+    lb_elem,
+    lb_cur_elem,
     sp_emap,
     sth_vs3,
     sth_emul,
@@ -82,9 +82,9 @@ module dvl_stb_checker #(
     sp_take,
     gat_merge,
     merge_strb,
-    merge_hi_reg,
-    lb_map_reg,
-    lb_map_hi_reg,
+    merge_hi,
+    lb_map,
+    lb_map_hi,
     gat_rest,
     seg_field,
     rd_out_reg
@@ -141,10 +141,10 @@ module dvl_stb_checker #(
   input [`DVL_CAUSE_W-1:0] st_cpl_cause;
   input [VL_W-1:0] st_cpl_vstart;
   input [63:0] st_cpl_tval;
-  input [AGE_W-1:0] lb_age_reg;
-  input lb_ni_reg;
-  input [VL_W-1:0] lb_elem_reg;
-  input [VL_W-1:0] lb_cur_elem_reg;
+  input [AGE_W-1:0] lb_age;
+  input lb_ni;
+  input [VL_W-1:0] lb_elem;
+  input [VL_W-1:0] lb_cur_elem;
   input sp_emap;
   input [PREG_W-1:0] sth_vs3;
   input [1:0] sth_emul;
@@ -157,9 +157,9 @@ module dvl_stb_checker #(
   input sp_take;
   input gat_merge;
   input [63:0] merge_strb;
-  input merge_hi_reg;
-  input [MAP_W-1:0] lb_map_reg;
-  input [63:0] lb_map_hi_reg;
+  input merge_hi;
+  input [MAP_W-1:0] lb_map;
+  input [63:0] lb_map_hi;
   input gat_rest;
   input [2:0] seg_field;
   input [RD_W-1:0] rd_out_reg;
@@ -206,7 +206,7 @@ module dvl_stb_checker #(
   // commit gate and head order
   aw_committed :
   assert property (@(posedge clk) disable iff (rst)
-      st_aw_valid |-> sth_valid && sth_committed && lb_age_reg == sth_age);
+      st_aw_valid |-> sth_valid && sth_committed && lb_age == sth_age);
 
   cpl_head :
   assert property (@(posedge clk) disable iff (rst)
@@ -255,7 +255,7 @@ module dvl_stb_checker #(
   merge_disjoint :
   assert property (@(posedge clk) disable iff (rst)
       gat_merge |-> merge_strb != 64'd0
-      && (merge_strb & (merge_hi_reg ? lb_map_hi_reg : lb_map_reg)) == 64'd0);
+      && (merge_strb & (merge_hi ? lb_map_hi : lb_map)) == 64'd0);
 
   // a segment joins whole, so the rest of a split segment run starts at a segment
   seg_rest_whole :
@@ -277,7 +277,7 @@ module dvl_stb_checker #(
   logic order_valid;
   logic [AGE_W-1:0] order_age;
   logic [VL_W-1:0] order_elem;
-  wire [VL_W-1:0] aw_elem = lb_ni_reg ? lb_cur_elem_reg : lb_elem_reg;
+  wire [VL_W-1:0] aw_elem = lb_ni ? lb_cur_elem : lb_elem;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -294,12 +294,12 @@ module dvl_stb_checker #(
 
       // transactions of one op start at increasing elements, so a byte written twice is written
       // again only by a later element
-      if (st_aw_valid && order_valid && order_age == lb_age_reg)
+      if (st_aw_valid && order_valid && order_age == lb_age)
         aw_element_order : assert (aw_elem > order_elem);
       if (st_cpl_valid && st_cpl_ready) order_valid <= 1'b0;
       else if (st_aw_valid && st_aw_ready) begin
         order_valid <= 1'b1;
-        order_age <= lb_age_reg;
+        order_age <= lb_age;
         order_elem <= aw_elem;
       end
 
