@@ -768,7 +768,10 @@ elements start, are registered for the move into the line buffer, to keep
 them off ``sp_ready`` and the segment split. These registers lag the run by
 one cycle, and a new line clears the flags. This is safe because a segment
 line takes at least two field passes after the marks are set, and the line
-buffer is busy for more than a cycle after a split. The line buffer is 128 bytes of flops, and its beat
+buffer is busy for more than a cycle after a split. The store buffer checker
+asserts it (``straddle_settled``): whenever a run moves into the line buffer,
+the cut and two-line decisions taken from the registers equal those of the
+run in that cycle, and so does the tail start of a cut. The line buffer is 128 bytes of flops, and its beat
 counter covers both lines.
 
 A segment that straddles a 4 KB page is not marked. Each part is written with

@@ -87,7 +87,18 @@ module dvl_stb_checker #(
     lb_map_hi,
     gat_rest,
     seg_field,
-    rd_out_reg
+    rd_out_reg,
+    gat_move,
+    gat_cut,
+    move_two,
+    tail_any,
+    head_any,
+    tail_index,
+    tail_ofs,
+    tail_count,
+    tail_index_reg,
+    tail_ofs_reg,
+    tail_count_reg
 );
 
   `include "dvl_params.vh"
@@ -163,6 +174,17 @@ module dvl_stb_checker #(
   input gat_rest;
   input [2:0] seg_field;
   input [RD_W-1:0] rd_out_reg;
+  input gat_move;
+  input gat_cut;
+  input move_two;
+  input tail_any;
+  input head_any;
+  input [2:0] tail_index;
+  input [5:0] tail_ofs;
+  input [5:0] tail_count;
+  input [2:0] tail_index_reg;
+  input [5:0] tail_ofs_reg;
+  input [5:0] tail_count_reg;
 
   // handshake stability
   sp_stable :
@@ -262,6 +284,14 @@ module dvl_stb_checker #(
   assert property (@(posedge clk) disable iff (rst)
       gat_rest && gat_seg_reg |=> seg_field == 3'd0);
 
+  // the move into the line buffer takes the straddle flags and the tail start as registered a
+  // cycle before, so they must still describe the run when it moves
+  straddle_settled :
+  assert property (@(posedge clk) disable iff (rst)
+      gat_move |-> gat_cut == (tail_any && head_any) && move_two == (tail_any && !head_any)
+      && (!gat_cut || {tail_index_reg, tail_ofs_reg, tail_count_reg}
+      == {tail_index, tail_ofs, tail_count}));
+
   // transaction shapes: a line burst from the line start, or one aligned element
   aw_shape :
   assert property (@(posedge clk) disable iff (rst)
@@ -340,4 +370,15 @@ bind dvl_stb dvl_stb_checker #(
     .AGE_W(AGE_W),
     .PREG_W(PREG_W),
     .SIG_W(SIG_W)
-) u_stb_checker (.*);
+) u_stb_checker (
+    .*,
+    .gat_cut(u_join.gat_cut),
+    .tail_any(u_join.tail_any),
+    .head_any(u_join.head_any),
+    .tail_index(u_join.tail_index),
+    .tail_ofs(u_join.tail_ofs),
+    .tail_count(u_join.tail_count),
+    .tail_index_reg(u_join.tail_index_reg),
+    .tail_ofs_reg(u_join.tail_ofs_reg),
+    .tail_count_reg(u_join.tail_count_reg)
+);
