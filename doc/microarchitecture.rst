@@ -752,7 +752,8 @@ field that repeats a byte stops the run at the first field of its segment.
 This also holds when the repeating field comes in the next run, which
 happens when a run ends at ``RUN_MAX`` flat elements inside a segment. The
 spans are registered from the byte fields of ``dvl_stb_seg`` in the cycle
-after they are formed. The part of a span past the line is checked against
+after they are formed, the part within the line as a byte mask and the part
+past the line as the span end. The part of a span past the line is checked against
 the second line when the transaction already holds two lines. Otherwise it
 needs no check, because the segment is marked and starts its own
 transaction, or it straddles a page and writes its second part in the next

@@ -193,16 +193,27 @@ module dvl_stb_join #(
   reg [2:0] span_field;
   reg [6:0] span_end;
   reg [RUN_MAX*64-1:0] span_lo;
-  reg [RUN_MAX*64-1:0] span_hi;
+  reg [RUN_MAX*7-1:0] span_ends;
   reg [RUN_MAX*64-1:0] gat_span_reg;
-  reg [RUN_MAX*64-1:0] gat_span_hi_reg;
+  reg [RUN_MAX*7-1:0] gat_span_end_reg;
+  reg [6:0] span_end_held;
+  reg [RUN_MAX*64-1:0] gat_span_hi;
 
   always @* begin
     for (i = 0; i < RUN_MAX; i = i + 1) begin
       span_field = seg_fields[gat_ent_ofs[i*6+:6]*3+:3];
       span_end = {1'b0, gat_ent_ofs[i*6+:6]} + (({4'd0, sth_nf - span_field} + 7'd1) << gat_eew);
       span_lo[i*64+:64] = ({64{1'b1}} << gat_ent_ofs[i*6+:6]) & ~({64{1'b1}} << span_end);
-      span_hi[i*64+:64] = span_end[6] ? ~({64{1'b1}} << span_end[5:0]) : 64'd0;
+      span_ends[i*7+:7] = span_end;
+    end
+  end
+
+  // the part of a span past the line is registered as the span end and decoded after the
+  // register, which puts the decode on the check against the second line only
+  always @* begin
+    for (i = 0; i < RUN_MAX; i = i + 1) begin
+      span_end_held = gat_span_end_reg[i*7+:7];
+      gat_span_hi[i*64+:64] = span_end_held[6] ? ~({64{1'b1}} << span_end_held[5:0]) : 64'd0;
     end
   end
 
@@ -224,7 +235,7 @@ module dvl_stb_join #(
       gat_ent_check[i*64+:64] = gat_seg ? gat_span_reg[i*64+:64] : gat_ent_mask[i*64+:64];
       gat_ent_tail[i] = gat_ent_valid[i] && (gat_ent_mask[i*64+:64] & gat_tail) != 64'd0;
       gat_ent_hit[i] = gat_ent_valid[i] && ((gat_ent_check[i*64+:64] & join_map) != 64'd0
-          || (gat_seg && !tail_stop && (gat_span_hi_reg[i*64+:64] & lb_map_hi) != 64'd0)
+          || (gat_seg && !tail_stop && (gat_span_hi[i*64+:64] & lb_map_hi) != 64'd0)
           || (tail_stop && gat_ent_tail[i]));
     end
   end
@@ -329,7 +340,7 @@ module dvl_stb_join #(
   always @(posedge clk) begin
     head_any_reg <= head_any;
     gat_span_reg <= span_lo;
-    gat_span_hi_reg <= span_hi;
+    gat_span_end_reg <= span_ends;
     tail_index_reg <= tail_index;
     tail_ofs_reg <= tail_ofs;
     tail_count_reg <= tail_count;
