@@ -720,13 +720,12 @@ each with its reason in the table.
    * - outcome
      - rows
    * - killed
-     - 26 (the TLB and tracker rows that the random test missed are killed by
+     - 27 (the TLB and tracker rows that the random test missed are killed by
        the unit testbenches, one store row by the store completion check,
-       and three park-queue rows by the park-entry checker)
+       three park-queue rows by the park-entry checker, and the pass-1 fault
+       segment division row by ``ff_resume_seg``)
    * - waived
-     - 11 (completion order between a load and a store, which is free) and
-       25 (segment store fault division, not reachable until segment stores
-       exist)
+     - 11 (completion order between a load and a store, which is free)
    * - equivalent, proved by eqy
      - 18 and 27
 
