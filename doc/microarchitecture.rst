@@ -780,4 +780,7 @@ ascending offset for ``emap`` = 0, and valid run entries in entry order for
 ``emap`` = 1. The buffer keeps one copy of each line offset, so a slot must
 never hold two entries at one offset. The generator guarantees this by
 starting a new load run at a repeated offset, and the agen checker asserts
-it.
+it. The arrival rule also relies on the entries of a load run being in
+non-decreasing beat order, which the generator keeps for every load run
+(an element whose beat is below the previous one's starts a new run), so a
+beat is never written again after a later beat has been read.
