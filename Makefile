@@ -14,6 +14,8 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS ?= 4
 
 # compile jobs of one testbench build; the runners build several at once
 TB_BUILD_JOBS ?= 2
@@ -108,6 +110,12 @@ mutants:
 # eqy proofs of the mutant rows marked equivalent
 mutant-proofs:
 	$(PYTHON) scripts/mutants.py prove --table dv/mutants/mutants.tsv --build $(BUILD)/mutant-proofs --jobs $(JOBS)
+
+# proofs of dv/formal at small sizes
+.PHONY: formal
+
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # synthesis and timing, slow corner
 

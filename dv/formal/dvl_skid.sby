@@ -1,0 +1,14 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang dvl_skid.v dvl_skid_formal.sv --top dvl_skid_formal
+prep -top dvl_skid_formal
+
+[files]
+../../rtl/dvl_skid.v
+dvl_skid_formal.sv
