@@ -6,9 +6,10 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang dvl_skid.v dvl_skid_formal.sv --top dvl_skid_formal
+read_slang dvl_skid.v dvl_formal_skid_ref.sv dvl_skid_formal.sv --top dvl_skid_formal
 prep -top dvl_skid_formal
 
 [files]
 ../../rtl/dvl_skid.v
+dvl_formal_skid_ref.sv
 dvl_skid_formal.sv

@@ -38,44 +38,38 @@ module dvl_skid_formal (
     if (!started) assume (rst);
   end
 
-  // reference queue of accepted beats, oldest first
-  reg  [      1:0] count;
-  reg  [WIDTH-1:0] oldest;
-  reg  [WIDTH-1:0] second;
-
   wire             s_take = s_valid && s_ready;
   wire             m_take = m_valid && m_ready;
+  wire             check = started && !rst;
+  wire [      1:0] count;
+  wire [WIDTH-1:0] oldest;
+  wire [WIDTH-1:0] second;
 
+  // order, nothing lost or duplicated, and stable output
+  dvl_formal_skid_ref #(
+      .WIDTH(WIDTH)
+  ) u_ref (
+      .clk(clk),
+      .rst(rst),
+      .check(check),
+      .push(s_take),
+      .push_data(s_data),
+      .s_ready(s_ready),
+      .m_valid(m_valid),
+      .m_ready(m_ready),
+      .m_data(m_data),
+      .skid_valid(dut.skid_valid_reg),
+      .skid_data(dut.skid_data_reg),
+      .count(count),
+      .oldest(oldest),
+      .second(second)
+  );
+
+  // progress: the sender waits at most one cycle after the sink takes a beat
   always @(posedge clk) begin
-    if (rst) begin
-      count <= 2'd0;
-    end else begin
-      count <= count + {1'b0, s_take} - {1'b0, m_take};
-      if (m_take) begin
-        oldest <= (count == 2'd2) ? second : s_data;
-        if (s_take && count == 2'd2) second <= s_data;
-      end else if (s_take) begin
-        if (count == 2'd0) oldest <= s_data;
-        else second <= s_data;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (started && !rst) begin
-      // nothing lost or duplicated, in order
-      no_overflow : assert (count <= 2'd2);
-      out_when_held : assert (m_valid == (count != 2'd0));
-      out_in_order : assert (!m_valid || m_data == oldest);
-      full_not_ready : assert (!(count == 2'd2 && s_ready));
-
-      // progress: the sender waits at most one cycle after the sink takes a beat
-      if (out_of_reset && $past(m_take)) ready_after_take : assert (s_ready);
-
-      // strengthening invariants
-      skid_held : assert (dut.skid_valid_reg == (count == 2'd2));
-      skid_second : assert (!dut.skid_valid_reg || dut.skid_data_reg == second);
-      if (out_of_reset) ready_flop : assert (s_ready == !dut.skid_valid_reg);
+    if (check && out_of_reset) begin
+      if ($past(m_take)) ready_after_take : assert (s_ready);
+      ready_flop : assert (s_ready == !dut.skid_valid_reg);
     end
   end
 
