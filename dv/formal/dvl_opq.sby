@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I. dvl_opq.v dvl_opq_formal.sv --top dvl_opq_formal
+prep -top dvl_opq_formal
+
+[files]
+../../rtl/dvl_defs.vh
+../../rtl/dvl_params.vh
+../../rtl/dvl_func.vh
+../../rtl/dvl_opq.v
+dvl_opq_formal.sv

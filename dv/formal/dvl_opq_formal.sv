@@ -1,0 +1,418 @@
+`include "dvl_defs.vh"
+
+module dvl_opq_formal (
+    input                    clk,
+    input                    rst,
+    input                    s_uop_valid,
+    input [             3:0] s_uop_age,
+    input                    s_uop_store,
+    input [             1:0] s_uop_mop,
+    input [             4:0] s_uop_umop,
+    input [             2:0] s_uop_nf,
+    input [             2:0] s_uop_width,
+    input                    s_uop_vm,
+    input [             2:0] s_uop_vsew,
+    input [             2:0] s_uop_vlmul,
+    input                    s_uop_vta,
+    input                    s_uop_vma,
+    input [             7:0] s_uop_vl,
+    input [             7:0] s_uop_vstart,
+    input [            63:0] s_uop_rs1,
+    input [            63:0] s_uop_rs2,
+    input [             5:0] s_uop_vd,
+    input [             5:0] s_uop_vs2,
+    input [             5:0] s_uop_v0,
+    input                    s_commit_valid,
+    input [             3:0] s_commit_age,
+    input                    s_flush_valid,
+    input [             3:0] s_flush_age,
+    input                    m_cpl_ready,
+    input                    agen_ld_ready,
+    input                    wbq_ready,
+    input                    st_op_ready,
+    input                    p1_valid,
+    input                    p1_sq,
+    input                    p1_last,
+    input                    p1_fault,
+    input [`DVL_CAUSE_W-1:0] p1_cause,
+    input [             7:0] p1_elem,
+    input [            63:0] p1_tval,
+    input [            63:0] p1_va_lo,
+    input [            63:0] p1_va_hi,
+    input [             1:0] p1_sig_idx,
+    input                    ld_cpl_valid,
+    input [             3:0] ld_cpl_age,
+    input [             1:0] ld_cpl_status,
+    input [`DVL_CAUSE_W-1:0] ld_cpl_cause,
+    input [             7:0] ld_cpl_vstart,
+    input [            63:0] ld_cpl_tval,
+    input [             7:0] ld_cpl_vl,
+    input                    st_cpl_valid,
+    input [             3:0] st_cpl_age,
+    input [             1:0] st_cpl_status,
+    input [`DVL_CAUSE_W-1:0] st_cpl_cause,
+    input [             7:0] st_cpl_vstart,
+    input [            63:0] st_cpl_tval,
+    input                    flush_reuse
+);
+
+  localparam AGE_W = 4;
+  localparam LQ_DEPTH = 2;
+  localparam SQ_DEPTH = 2;
+  localparam VL_W = 8;
+  localparam SIG_W = 4;
+
+  wire                      s_uop_ready;
+  wire                      m_cpl_valid;
+  wire [         AGE_W-1:0] m_cpl_age;
+  wire                      m_cpl_store;
+  wire [               1:0] m_cpl_status;
+  wire [  `DVL_CAUSE_W-1:0] m_cpl_cause;
+  wire [          VL_W-1:0] m_cpl_vstart;
+  wire [              63:0] m_cpl_tval;
+  wire [          VL_W-1:0] m_cpl_vl;
+  wire                      ld_start;
+  wire [         AGE_W-1:0] ld_op_age;
+  wire [   `DVL_MODE_W-1:0] ld_op_mode;
+  wire [               2:0] ld_op_nf;
+  wire [               1:0] ld_op_eew;
+  wire [               1:0] ld_op_ieew;
+  wire [               1:0] ld_op_emul;
+  wire [               1:0] ld_op_iemul;
+  wire                      ld_op_vm;
+  wire                      ld_op_vta;
+  wire                      ld_op_vma;
+  wire [          VL_W-1:0] ld_op_evl;
+  wire [          VL_W-1:0] ld_op_vstart;
+  wire [              63:0] ld_op_base;
+  wire [              63:0] ld_op_stride;
+  wire [               5:0] ld_op_vd;
+  wire [               5:0] ld_op_vs2;
+  wire [               5:0] ld_op_v0;
+  wire                      st_op_valid;
+  wire                      st_op_pass2;
+  wire                      st_op_sq;
+  wire [          VL_W-1:0] st_op_limit;
+  wire [         AGE_W-1:0] st_op_age;
+  wire [   `DVL_MODE_W-1:0] st_op_mode;
+  wire [               2:0] st_op_nf;
+  wire [               1:0] st_op_eew;
+  wire [               1:0] st_op_ieew;
+  wire [               1:0] st_op_emul;
+  wire [               1:0] st_op_iemul;
+  wire                      st_op_vm;
+  wire [          VL_W-1:0] st_op_evl;
+  wire [          VL_W-1:0] st_op_vstart;
+  wire [              63:0] st_op_base;
+  wire [              63:0] st_op_stride;
+  wire [               5:0] st_op_vs2;
+  wire [               5:0] st_op_v0;
+  wire [      SQ_DEPTH-1:0] sq_sig_valid;
+  wire [SQ_DEPTH*AGE_W-1:0] sq_sig_age;
+  wire [SQ_DEPTH*SIG_W-1:0] sq_sig;
+  wire                      ld_cpl_ready;
+  wire                      sth_valid;
+  wire [         AGE_W-1:0] sth_age;
+  wire                      sth_sq;
+  wire                      sth_committed;
+  wire [   `DVL_MODE_W-1:0] sth_mode;
+  wire [               2:0] sth_nf;
+  wire [               1:0] sth_eew;
+  wire [               1:0] sth_emul;
+  wire [               5:0] sth_vs3;
+  wire                      st_cpl_ready;
+  wire                      idle;
+
+  dvl_opq #(
+      .VLEN(128),
+      .NLANES(1),
+      .AXI_DATA_W(64),
+      .NTRK(4),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(2),
+      .NRP(8),
+      .TLB_SETS(2),
+      .TLB_WAYS(2),
+      .TLB_SP(2),
+      .NWALK(1),
+      .NADDR(1),
+      .NPARK(2),
+      .PA_W(12),
+      .AGE_W(AGE_W),
+      .SIG_W(SIG_W)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .s_uop_valid(s_uop_valid),
+      .s_uop_ready(s_uop_ready),
+      .s_uop_age(s_uop_age),
+      .s_uop_store(s_uop_store),
+      .s_uop_mop(s_uop_mop),
+      .s_uop_umop(s_uop_umop),
+      .s_uop_nf(s_uop_nf),
+      .s_uop_width(s_uop_width),
+      .s_uop_vm(s_uop_vm),
+      .s_uop_vsew(s_uop_vsew),
+      .s_uop_vlmul(s_uop_vlmul),
+      .s_uop_vta(s_uop_vta),
+      .s_uop_vma(s_uop_vma),
+      .s_uop_vl(s_uop_vl),
+      .s_uop_vstart(s_uop_vstart),
+      .s_uop_rs1(s_uop_rs1),
+      .s_uop_rs2(s_uop_rs2),
+      .s_uop_vd(s_uop_vd),
+      .s_uop_vs2(s_uop_vs2),
+      .s_uop_v0(s_uop_v0),
+      .s_commit_valid(s_commit_valid),
+      .s_commit_age(s_commit_age),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_age(s_flush_age),
+      .m_cpl_valid(m_cpl_valid),
+      .m_cpl_ready(m_cpl_ready),
+      .m_cpl_age(m_cpl_age),
+      .m_cpl_store(m_cpl_store),
+      .m_cpl_status(m_cpl_status),
+      .m_cpl_cause(m_cpl_cause),
+      .m_cpl_vstart(m_cpl_vstart),
+      .m_cpl_tval(m_cpl_tval),
+      .m_cpl_vl(m_cpl_vl),
+      .agen_ld_ready(agen_ld_ready),
+      .wbq_ready(wbq_ready),
+      .ld_start(ld_start),
+      .ld_op_age(ld_op_age),
+      .ld_op_mode(ld_op_mode),
+      .ld_op_nf(ld_op_nf),
+      .ld_op_eew(ld_op_eew),
+      .ld_op_ieew(ld_op_ieew),
+      .ld_op_emul(ld_op_emul),
+      .ld_op_iemul(ld_op_iemul),
+      .ld_op_vm(ld_op_vm),
+      .ld_op_vta(ld_op_vta),
+      .ld_op_vma(ld_op_vma),
+      .ld_op_evl(ld_op_evl),
+      .ld_op_vstart(ld_op_vstart),
+      .ld_op_base(ld_op_base),
+      .ld_op_stride(ld_op_stride),
+      .ld_op_vd(ld_op_vd),
+      .ld_op_vs2(ld_op_vs2),
+      .ld_op_v0(ld_op_v0),
+      .st_op_valid(st_op_valid),
+      .st_op_ready(st_op_ready),
+      .st_op_pass2(st_op_pass2),
+      .st_op_sq(st_op_sq),
+      .st_op_limit(st_op_limit),
+      .st_op_age(st_op_age),
+      .st_op_mode(st_op_mode),
+      .st_op_nf(st_op_nf),
+      .st_op_eew(st_op_eew),
+      .st_op_ieew(st_op_ieew),
+      .st_op_emul(st_op_emul),
+      .st_op_iemul(st_op_iemul),
+      .st_op_vm(st_op_vm),
+      .st_op_evl(st_op_evl),
+      .st_op_vstart(st_op_vstart),
+      .st_op_base(st_op_base),
+      .st_op_stride(st_op_stride),
+      .st_op_vs2(st_op_vs2),
+      .st_op_v0(st_op_v0),
+      .p1_valid(p1_valid),
+      .p1_sq(p1_sq),
+      .p1_last(p1_last),
+      .p1_fault(p1_fault),
+      .p1_cause(p1_cause),
+      .p1_elem(p1_elem),
+      .p1_tval(p1_tval),
+      .p1_va_lo(p1_va_lo),
+      .p1_va_hi(p1_va_hi),
+      .p1_sig_idx(p1_sig_idx),
+      .sq_sig_valid(sq_sig_valid),
+      .sq_sig_age(sq_sig_age),
+      .sq_sig(sq_sig),
+      .ld_cpl_valid(ld_cpl_valid),
+      .ld_cpl_ready(ld_cpl_ready),
+      .ld_cpl_age(ld_cpl_age),
+      .ld_cpl_status(ld_cpl_status),
+      .ld_cpl_cause(ld_cpl_cause),
+      .ld_cpl_vstart(ld_cpl_vstart),
+      .ld_cpl_tval(ld_cpl_tval),
+      .ld_cpl_vl(ld_cpl_vl),
+      .sth_valid(sth_valid),
+      .sth_age(sth_age),
+      .sth_sq(sth_sq),
+      .sth_committed(sth_committed),
+      .sth_mode(sth_mode),
+      .sth_nf(sth_nf),
+      .sth_eew(sth_eew),
+      .sth_emul(sth_emul),
+      .sth_vs3(sth_vs3),
+      .st_cpl_valid(st_cpl_valid),
+      .st_cpl_ready(st_cpl_ready),
+      .st_cpl_age(st_cpl_age),
+      .st_cpl_status(st_cpl_status),
+      .st_cpl_cause(st_cpl_cause),
+      .st_cpl_vstart(st_cpl_vstart),
+      .st_cpl_tval(st_cpl_tval),
+      .idle(idle)
+  );
+
+  `include "dvl_func.vh"
+
+  // reset in the first cycle
+  reg started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  wire check = started && !rst;
+
+  always @* begin
+    if (!started) assume (rst);
+  end
+
+  wire [LQ_DEPTH-1:0] lq_valid = dut.lq_valid_reg;
+  wire [SQ_DEPTH-1:0] sq_valid = dut.sq_valid_reg;
+  wire lq_head = dut.lq_head_reg;
+  wire sq_head = dut.sq_head_reg;
+
+  function automatic [AGE_W-1:0] lq_age;
+    input integer index;
+    begin
+      lq_age = dut.lq_age_reg[index*AGE_W+:AGE_W];
+    end
+  endfunction
+
+  function automatic [AGE_W-1:0] sq_age;
+    input integer index;
+    begin
+      sq_age = dut.sq_age_reg[index*AGE_W+:AGE_W];
+    end
+  endfunction
+
+  // Neighbour rules. The issue logic numbers micro-ops in program order and keeps every age in
+  // flight, and the last commit age, within half the age space. A flush names an issued age no
+  // older than the last commit, and dispatch may go on from the age after it. Pass-1 results come
+  // only for a store whose pass 1 runs, and a store completes only at the head after its pass 2.
+  localparam [AGE_W-1:0] WINDOW = 4'd7;
+
+  reg [AGE_W-1:0] issue_age;
+  reg [AGE_W-1:0] commit_age;
+
+  wire uop_accept = s_uop_valid && s_uop_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issue_age  <= s_uop_age;
+      commit_age <= s_uop_age - 1'b1;
+    end else begin
+      if (s_flush_valid && flush_reuse) issue_age <= s_flush_age + 1'b1;
+      else if (uop_accept) issue_age <= issue_age + 1'b1;
+      if (s_commit_valid) commit_age <= s_commit_age;
+    end
+  end
+
+  integer n;
+
+  always @* begin
+    if (check) begin
+      if (s_uop_valid) assume (s_uop_age == issue_age && issue_age - commit_age < WINDOW);
+      for (n = 0; n < LQ_DEPTH; n = n + 1) begin
+        if (s_uop_valid && lq_valid[n]) assume (issue_age - lq_age(n) < WINDOW);
+      end
+      for (n = 0; n < SQ_DEPTH; n = n + 1) begin
+        if (s_uop_valid && sq_valid[n]) assume (issue_age - sq_age(n) < WINDOW);
+      end
+      if (s_flush_valid)
+        assume (issue_age - 1'b1 - s_flush_age < WINDOW && s_flush_age - commit_age < WINDOW);
+      if (s_commit_valid)
+        assume (issue_age - 1'b1 - s_commit_age < WINDOW && s_commit_age - commit_age < WINDOW);
+      if (p1_valid)
+        assume (sq_valid[p1_sq] && dut.sq_p1_started_reg[p1_sq] && !dut.sq_p1_done_reg[p1_sq]);
+      if (st_cpl_valid)
+        assume (sth_valid && st_cpl_age == sth_age && dut.sq_p2_started_reg[sq_head]);
+    end
+  end
+
+  wire check_head = dut.check_index_reg;
+  wire check_second = dut.check_index_reg + 1'b1;
+
+  genvar i;
+  generate
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin : g_load
+      always @(posedge clk) begin
+        if (check && lq_valid[i]) begin
+          // strengthening: queued ages lie in the window behind the issue age
+          load_window : assert (issue_age - 1'b1 - lq_age(i) < WINDOW);
+        end
+      end
+    end
+
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin : g_store
+      always @(posedge clk) begin
+        if (check && sq_valid[i]) begin
+          store_window : assert (issue_age - 1'b1 - sq_age(i) < WINDOW);
+
+          // strengthening: a registered clear of an older store means its pass 1 is done
+          if (lq_valid[lq_head] && check_head == lq_head && dut.first_clear_reg[i] && age_younger(
+                  lq_age(check_head), sq_age(i)
+              ))
+            first_clear_done : assert (dut.sq_p1_done_reg[i]);
+          if (lq_valid[lq_head] && check_second == lq_head && dut.second_clear_reg[i] && age_younger(
+                  lq_age(check_second), sq_age(i)
+              ))
+            second_clear_done : assert (dut.sq_p1_done_reg[i]);
+        end
+        if (check) begin
+          // a load starts only once every older store has finished pass 1
+          if (ld_start && sq_valid[i] && age_younger(ld_op_age, sq_age(i)))
+            start_after_pass1 : assert (dut.sq_p1_done_reg[i]);
+          pass1_done_started :
+          assert (!(sq_valid[i] && dut.sq_p1_done_reg[i] && !dut.sq_p1_started_reg[i]));
+          pass2_after_pass1 :
+          assert (!(sq_valid[i] && dut.sq_p2_started_reg[i] && !dut.sq_p1_done_reg[i]));
+        end
+      end
+    end
+  endgenerate
+
+  wire lq_second = lq_head + 1'b1;
+  wire sq_second = sq_head + 1'b1;
+
+  always @(posedge clk) begin
+    if (check) begin
+      // age order: entries are contiguous from the head and each is younger than the one before
+      lq_contiguous : assert (!lq_valid[lq_second] || lq_valid[lq_head]);
+      lq_order : assert (!lq_valid[lq_second] || age_younger(lq_age(lq_second), lq_age(lq_head)));
+      sq_contiguous : assert (!sq_valid[sq_second] || sq_valid[sq_head]);
+      sq_order : assert (!sq_valid[sq_second] || age_younger(sq_age(sq_second), sq_age(sq_head)));
+
+      // pass 1 in queue order, pass 2 only for the oldest store, each once
+      pass1_in_order :
+      assert (!(sq_valid[sq_second] && dut.sq_p1_started_reg[sq_second]
+                                 && !dut.sq_p1_started_reg[sq_head]));
+      pass2_head_only : assert (!(sq_valid[sq_second] && dut.sq_p2_started_reg[sq_second]));
+      if (st_op_valid) store_op_entry : assert (sq_valid[st_op_sq]);
+      if (st_op_valid && st_op_pass2)
+        pass2_head : assert (st_op_sq == sq_head && dut.sq_p1_done_reg[st_op_sq]);
+      if (st_op_valid && !st_op_pass2) pass1_fresh : assert (!dut.sq_p1_started_reg[st_op_sq]);
+
+      // strengthening: held store requests and registered pass-1 results
+      if (st_op_valid && st_op_pass2) pass2_fresh : assert (!dut.sq_p2_started_reg[st_op_sq]);
+      if (st_op_valid && !st_op_pass2)
+        pass1_next : assert (st_op_sq == sq_head || dut.sq_p1_started_reg[sq_head]);
+      if (dut.p1_valid_reg)
+        p1_held_entry : assert (sq_valid[dut.p1_sq_reg] && dut.sq_p1_started_reg[dut.p1_sq_reg]);
+
+      // loads start from the head of the load queue
+      if (ld_start) start_head : assert (lq_valid[lq_head] && ld_op_age == lq_age(lq_head));
+
+      // nothing lost: the tail is the first free entry behind the queued ones
+      lq_tail :
+      assert (dut.lq_tail_reg == lq_head + (lq_valid[lq_head] && lq_valid[lq_second]
+                        ? 1'b0 : lq_valid[lq_head]));
+      sq_tail :
+      assert (dut.sq_tail_reg == sq_head + (sq_valid[sq_head] && sq_valid[sq_second]
+                        ? 1'b0 : sq_valid[sq_head]));
+    end
+  end
+
+endmodule
