@@ -332,6 +332,15 @@ module dvl_opq_formal (
     end
   end
 
+  // the flush of the cycle before, to check that it left no younger op queued
+  reg flushed = 1'b0;
+  reg [AGE_W-1:0] flushed_age;
+
+  always @(posedge clk) begin
+    flushed <= check && s_flush_valid;
+    flushed_age <= s_flush_age;
+  end
+
   wire check_head = dut.check_index_reg;
   wire check_second = dut.check_index_reg + 1'b1;
 
@@ -340,6 +349,8 @@ module dvl_opq_formal (
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin : g_load
       always @(posedge clk) begin
         if (check && lq_valid[i]) begin
+          if (flushed) load_flushed : assert (!age_younger(lq_age(i), flushed_age));
+
           // strengthening: queued ages lie in the window behind the issue age
           load_window : assert (issue_age - 1'b1 - lq_age(i) < WINDOW);
         end
@@ -349,6 +360,7 @@ module dvl_opq_formal (
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin : g_store
       always @(posedge clk) begin
         if (check && sq_valid[i]) begin
+          if (flushed) store_flushed : assert (!age_younger(sq_age(i), flushed_age));
           store_window : assert (issue_age - 1'b1 - sq_age(i) < WINDOW);
 
           // strengthening: a registered clear of an older store means its pass 1 is done
