@@ -5,6 +5,7 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -62,10 +63,14 @@ def run(path, build, timeout):
     shutil.rmtree(work, ignore_errors=True)
     log = os.path.join(build, name + ".log")
     with open(log, "w") as out:
+        # sby runs in its own process group, so a time-out also ends its solvers
+        process = subprocess.Popen(["sby", "-f", "-d", work, os.path.basename(path)], cwd=os.path.dirname(path),
+                                   stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            code = subprocess.run(["sby", "-f", "-d", work, os.path.basename(path)], cwd=os.path.dirname(path),
-                                  stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return name, "FAIL", f"{kind}: no result in {timeout} s"
     status = ""
     status_file = os.path.join(work, "status")
