@@ -8,6 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang -I. dvl_skid.v dvl_axi.v dvl_formal_skid_ref.sv dvl_axi_formal.sv --top dvl_axi_formal
 prep -top dvl_axi_formal
+setundef -anyseq
 
 [files]
 ../../rtl/dvl_defs.vh

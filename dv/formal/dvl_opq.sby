@@ -8,6 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang -I. dvl_opq.v dvl_opq_formal.sv --top dvl_opq_formal
 prep -top dvl_opq_formal
+setundef -anyseq
 
 [files]
 ../../rtl/dvl_defs.vh

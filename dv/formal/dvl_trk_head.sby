@@ -8,9 +8,6 @@ smtbmc bitwuzla
 [script]
 read_slang -I. dvl_skid.v dvl_trk_head.v dvl_trk_head_formal.sv --top dvl_trk_head_formal
 prep -top dvl_trk_head_formal
-flatten
-techmap
-opt -fast
 setundef -anyseq
 
 [files]

@@ -8,6 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang -I. dvl_skid.v dvl_trk_ni.v dvl_trk_match.v dvl_trk_match_formal.sv --top dvl_trk_match_formal
 prep -top dvl_trk_match_formal
+setundef -anyseq
 
 [files]
 ../../rtl/dvl_defs.vh
