@@ -22,6 +22,7 @@ module dvl_axi_checker #(
 ) (
     clk,
     rst,
+    csr_priv,
     ld_ar_valid,
     ld_ar_ready,
     ld_ar_id,
@@ -85,6 +86,7 @@ module dvl_axi_checker #(
 
   input clk;
   input rst;
+  input [1:0] csr_priv;
   input ld_ar_valid;
   input ld_ar_ready;
   input [TRK_W-1:0] ld_ar_id;
@@ -268,6 +270,73 @@ module dvl_axi_checker #(
     end
   end
 
+  // Twins of the dvl_axi formal proof. Each accepted request leaves as exactly one address
+  // beat, in order, with the fields the interface gives it; wlast closes the burst of awlen.
+  localparam AX_W = TRK_W + PA_W + 8 + 3 + 4 + 1;
+  localparam QUEUE_W = 3;
+  localparam QUEUE_DEPTH = 8;
+
+  wire ar_take = ld_ar_valid && ld_ar_ready;
+  wire aw_take = st_aw_valid && st_aw_ready;
+  wire w_port_take = m_axi_wvalid && m_axi_wready;
+  wire privileged = csr_priv != `DVL_PRIV_U;
+
+  wire [AX_W-1:0] ar_accepted = ld_ar_single ? {ld_ar_id, ld_ar_addr, 8'd0, ld_ar_size, 4'b0000, privileged}
+      : {ld_ar_id, ld_ar_addr[PA_W-1:6], 6'd0, LEN_LINE, 3'(AXI_SIZE), 4'b0011, privileged};
+  wire [7:0] aw_accepted_len = st_aw_single ? 8'd0 : st_aw_two ? LEN_TWO : LEN_LINE;
+  wire [AX_W-1:0] aw_accepted = st_aw_single ? {TRK_W'(0), st_aw_addr, 8'd0, st_aw_size, 4'b0000, privileged}
+      : {TRK_W'(0), st_aw_addr[PA_W-1:6], 6'd0, aw_accepted_len, 3'(AXI_SIZE), 4'b0011, privileged};
+  wire [AX_W-1:0] ar_port = {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arcache, m_axi_arprot[0]};
+  wire [AX_W-1:0] aw_port = {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awcache, m_axi_awprot[0]};
+
+  logic [AX_W-1:0] ar_queue[QUEUE_DEPTH];
+  logic [AX_W-1:0] aw_queue[QUEUE_DEPTH];
+  logic [7:0] len_queue[QUEUE_DEPTH];
+  logic [QUEUE_W-1:0] ar_head, ar_tail, aw_head, aw_tail, len_head, len_tail;
+  logic [7:0] port_beat;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_head <= '0;
+      ar_tail <= '0;
+      aw_head <= '0;
+      aw_tail <= '0;
+      len_head <= '0;
+      len_tail <= '0;
+      port_beat <= '0;
+    end else begin
+      if (ar_take) begin
+        ar_queue[ar_tail] <= ar_accepted;
+        ar_tail <= ar_tail + 1'b1;
+      end
+      if (m_axi_arvalid && m_axi_arready) ar_head <= ar_head + 1'b1;
+      if (aw_take) begin
+        aw_queue[aw_tail] <= aw_accepted;
+        len_queue[len_tail] <= aw_accepted_len;
+        aw_tail <= aw_tail + 1'b1;
+        len_tail <= len_tail + 1'b1;
+      end
+      if (m_axi_awvalid && m_axi_awready) aw_head <= aw_head + 1'b1;
+      if (w_port_take) begin
+        port_beat <= m_axi_wlast ? 8'd0 : port_beat + 1'b1;
+        if (m_axi_wlast) len_head <= len_head + 1'b1;
+      end
+    end
+  end
+
+  ar_in_order: assert property (@(posedge clk) disable iff (rst)
+      m_axi_arvalid |-> ar_head != ar_tail && ar_port == ar_queue[ar_head]);
+
+  aw_in_order: assert property (@(posedge clk) disable iff (rst)
+      m_axi_awvalid |-> aw_head != aw_tail && aw_port == aw_queue[aw_head]);
+
+  w_burst_len: assert property (@(posedge clk) disable iff (rst)
+      m_axi_wvalid |-> len_head != len_tail && m_axi_wlast == (port_beat == len_queue[len_head]));
+
+  idle_empty: assert property (@(posedge clk) disable iff (rst)
+      idle |-> ar_head == ar_tail && aw_head == aw_tail && len_head == len_tail
+      && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !ld_r_valid && !st_b_valid);
+
 endmodule
 
 bind dvl_axi dvl_axi_checker #(
@@ -290,3 +359,63 @@ bind dvl_axi dvl_axi_checker #(
     .PREG_W(PREG_W),
     .SIG_W(SIG_W)
 ) u_axi_checker (.*);
+
+// the skid buffers of the port are checked with the unit that holds most of them
+/* verilator lint_off DECLFILENAME */
+module dvl_skid_checker #(
+    parameter WIDTH = 8
+) (
+    input             clk,
+    input             rst,
+    input             s_valid,
+    input             s_ready,
+    input [WIDTH-1:0] s_data,
+    input             m_valid,
+    input             m_ready,
+    input [WIDTH-1:0] m_data
+);
+
+  // entries accepted and not yet given, oldest first
+  logic [1:0] count;
+  logic [WIDTH-1:0] oldest;
+  logic [WIDTH-1:0] second;
+
+  wire s_take = s_valid && s_ready;
+  wire m_take = m_valid && m_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count <= 2'd0;
+    end else begin
+      count <= count + {1'b0, s_take} - {1'b0, m_take};
+      if (m_take) begin
+        oldest <= (count == 2'd2) ? second : s_data;
+        if (s_take && count == 2'd2) second <= s_data;
+      end else if (s_take) begin
+        if (count == 2'd0) oldest <= s_data;
+        else second <= s_data;
+      end
+    end
+  end
+
+  // twins of the dvl_skid formal proof: nothing lost or duplicated, order, stable output, progress
+  skid_no_overflow: assert property (@(posedge clk) disable iff (rst)
+      count <= 2'd2 && !(count == 2'd2 && s_ready));
+
+  skid_out_held: assert property (@(posedge clk) disable iff (rst) m_valid == (count != 2'd0));
+
+  skid_in_order: assert property (@(posedge clk) disable iff (rst) m_valid |-> m_data == oldest);
+
+  skid_stable: assert property (@(posedge clk) disable iff (rst)
+      m_valid && !m_ready |=> m_valid && $stable(m_data));
+
+  skid_ready_after_take: assert property (@(posedge clk) disable iff (rst) m_take |=> s_ready);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind dvl_skid dvl_skid_checker #(
+    .WIDTH(WIDTH)
+) u_skid_checker (
+    .*
+);

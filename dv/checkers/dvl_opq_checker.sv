@@ -110,6 +110,16 @@ module dvl_opq_checker #(
   a_pass1_fresh :
   assert property (st_op_valid && !st_op_pass2 |-> !sq_p1_started_reg[st_op_sq]);
 
+  // pass 2 is requested once
+  a_pass2_fresh :
+  assert property (st_op_valid && st_op_pass2 |-> !sq_p2_started_reg[st_op_sq]);
+
+  // nothing lost: the tail is the first free entry behind the queued ones
+  a_lq_tail :
+  assert property (dvl_opq.lq_tail_reg == LQ_W'(lq_head_reg + $countones(lq_valid_reg)));
+  a_sq_tail :
+  assert property (dvl_opq.sq_tail_reg == SQ_W'(sq_head_reg + $countones(sq_valid_reg)));
+
   // load start
   a_start_ready :
   assert property (ld_start |-> agen_ld_ready && wbq_ready);
@@ -152,6 +162,24 @@ module dvl_opq_checker #(
       assert property (sq_valid_reg[here] && sq_p1_started_reg[here] |-> sq_p1_started_reg[prev]);
       a_p2_head_only :
       assert property (sq_valid_reg[here] |-> !sq_p2_started_reg[here]);
+    end
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin : g_start
+      // a load starts only once every older store has finished pass 1
+      a_start_after_pass1 :
+      assert property (ld_start && sq_valid_reg[i] && age_younger(dvl_opq.ld_op_age, dvl_opq.sq_age_reg[i*AGE_W+:AGE_W])
+                       |-> sq_p1_done_reg[i]);
+
+      // a flush leaves no younger op queued
+      a_sq_flushed :
+      assert property (s_flush_valid |=> !(sq_valid_reg[i] && age_younger(
+          dvl_opq.sq_age_reg[i*AGE_W+:AGE_W], $past(s_flush_age)
+      )));
+    end
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin : g_lq_flush
+      a_lq_flushed :
+      assert property (s_flush_valid |=> !(lq_valid_reg[i] && age_younger(
+          dvl_opq.lq_age_reg[i*AGE_W+:AGE_W], $past(s_flush_age)
+      )));
     end
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin : g_sq_state
       a_done_started :

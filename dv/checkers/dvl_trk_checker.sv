@@ -79,7 +79,23 @@ module dvl_trk_checker #(
     beat_last,
     buf_busy_reg,
     head_pl_rd_en,
-    ni_pl_read
+    ni_pl_read,
+    slot_fill_reg,
+    slot_buf_reg,
+    slot_cause_reg,
+    slot_beats_reg,
+    buf_arrived_reg,
+    buf_err_reg,
+    alloc_take,
+    slot_pl_last,
+    slot_pl_kind,
+    slot_pl_elem,
+    slot_pl_ofs,
+    slot_pl_map,
+    slot_pl_count,
+    slot_pl_vline,
+    beat_index,
+    beat_data
 );
 
   `include "dvl_params.vh"
@@ -146,6 +162,22 @@ module dvl_trk_checker #(
   input [NRP-1:0] buf_busy_reg;
   input head_pl_rd_en;
   input ni_pl_read;
+  input [NRP*`DVL_FILL_W-1:0] slot_fill_reg;
+  input [NRP*SLOT_W-1:0] slot_buf_reg;
+  input [NRP*`DVL_CAUSE_W-1:0] slot_cause_reg;
+  input [NRP*BEATS-1:0] slot_beats_reg;
+  input [NRP*BEATS-1:0] buf_arrived_reg;
+  input [NRP*BEATS-1:0] buf_err_reg;
+  input alloc_take;
+  input slot_pl_last;
+  input [`DVL_REQ_W-1:0] slot_pl_kind;
+  input [VL_W-1:0] slot_pl_elem;
+  input [5:0] slot_pl_ofs;
+  input [MAP_W-1:0] slot_pl_map;
+  input [COUNT_W-1:0] slot_pl_count;
+  input [63:6] slot_pl_vline;
+  input [BEAT_W-1:0] beat_index;
+  input [AXI_DATA_W-1:0] beat_data;
 
   // the sequencer takes the payload port only while the head is waiting on its slot
   pl_port_shared: assert property (@(posedge clk) disable iff (rst)
@@ -257,12 +289,72 @@ module dvl_trk_checker #(
     end
   end
 
+  // Twins of the dvl_trk_head formal proof. Every write-back item belongs to the oldest slot,
+  // which must be filled. A live slot gives each of its beats once, lowest first, from its own
+  // buffer word, and the payload is the one stored at the slot's allocation.
+  localparam HEAD_PL_W = 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
+  localparam STALL_BOUND = 3;
+
+  function automatic int unsigned word_of(logic [SLOT_W-1:0] buffer, logic [BEAT_W-1:0] beat);
+    return (BEATS > 1) ? int'(buffer) * BEATS + int'(beat) : int'(buffer);
+  endfunction
+
+  logic [HEAD_PL_W-1:0] pl_shadow[NRP];
+  logic [AXI_DATA_W-1:0] data_shadow[NRP*BEATS];
+  logic [BEATS-1:0] head_done;
+  int unsigned stall;
+
+  wire [SLOT_W-1:0] head_index = head_reg[SLOT_W-1:0];
+  wire [`DVL_FILL_W-1:0] head_kind = slot_fill_reg[head_index*`DVL_FILL_W+:`DVL_FILL_W];
+  wire [SLOT_W-1:0] head_buf = slot_buf_reg[head_index*SLOT_W+:SLOT_W];
+  wire [BEATS-1:0] head_beats = slot_beats_reg[head_index*BEATS+:BEATS];
+  wire head_live = head_kind == `DVL_FILL_LIVE;
+  wire [BEATS-1:0] head_left = head_beats & ~head_done;
+  wire [BEATS-1:0] head_next = head_left & ~(head_left - 1'b1);
+  wire [BEATS-1:0] wb_onehot = BEATS'(1) << wb_beat;
+  wire [HEAD_PL_W-1:0] wb_pl = {wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map, wb_pl_count, wb_pl_vline};
+  wire head_ready = head_reg != tail_reg && slot_filled_reg[head_index]
+      && (!head_live || (head_beats & ~buf_arrived_reg[head_buf*BEATS+:BEATS]) == '0);
+  wire wb_take = wb_valid && wb_ready;
+
+  always @(posedge clk) begin
+    if (alloc_take) begin
+      pl_shadow[slot_tail] <= {slot_pl_last, slot_pl_kind, slot_pl_elem, slot_pl_ofs, slot_pl_map, slot_pl_count,
+                               slot_pl_vline};
+    end
+    if (beat_valid) data_shadow[word_of(beat_buf, beat_index)] <= beat_data;
+    if (rst || consume_valid) head_done <= '0;
+    else if (wb_take) head_done <= head_done | wb_onehot;
+    if (rst || !head_ready || !wb_ready || wb_take) stall <= 0;
+    else stall <= stall + 1;
+  end
+
+  wb_from_head: assert property (@(posedge clk) disable iff (rst)
+      wb_valid |-> head_reg != tail_reg && slot_filled_reg[head_index]);
+
+  wb_slot: assert property (@(posedge clk) disable iff (rst)
+      wb_valid |-> wb_fill == head_kind && wb_cause == slot_cause_reg[head_index*`DVL_CAUSE_W+:`DVL_CAUSE_W]
+      && wb_pl == pl_shadow[head_index]);
+
+  wb_last: assert property (@(posedge clk) disable iff (rst)
+      wb_valid |-> wb_beat_last == (!head_live || (head_left & ~head_next) == '0));
+
+  wb_beat_order: assert property (@(posedge clk) disable iff (rst)
+      wb_valid && head_live |-> wb_onehot == head_next && consume_buf == head_buf
+      && buf_arrived_reg[word_of(head_buf, wb_beat)] && wb_err == buf_err_reg[word_of(head_buf, wb_beat)]
+      && wb_data == data_shadow[word_of(head_buf, wb_beat)]);
+
+  wb_not_live: assert property (@(posedge clk) disable iff (rst) wb_valid && !head_live |-> !wb_err);
+
+  wb_progress: assert property (@(posedge clk) disable iff (rst) stall <= STALL_BOUND);
+
 endmodule
 
 module dvl_trk_match_checker #(
     parameter NTRK = 64,
     parameter LINE_W = 42,
-    parameter TRK_W = 6
+    parameter TRK_W = 6,
+    parameter BEATS = 1
 ) (
     input clk,
     input rst,
@@ -280,6 +372,10 @@ module dvl_trk_match_checker #(
     input m2_merge,
     input m2_alloc,
     input [TRK_W-1:0] alloc_trk,
+    input ld_ar_valid,
+    input ld_ar_ready,
+    input [TRK_W-1:0] ld_ar_id,
+    input ld_ar_single,
     input ld_r_valid,
     input ld_r_ready,
     input [TRK_W-1:0] ld_r_id
@@ -323,18 +419,51 @@ module dvl_trk_match_checker #(
   no_merge_ni: assert property (@(posedge clk) disable iff (rst)
       m2_merge |-> !m2_ni_reg && !ni_trk[m2_trk_reg]);
 
-  // no two valid trackers hold one line
-  always @(posedge clk) begin
-    if (!rst) begin
-      for (int t = 0; t < NTRK; t++) begin
-        for (int u = t + 1; u < NTRK; u++) begin
-          if (trk_valid_reg[t] && trk_valid_reg[u])
-            one_tracker_per_line : assert (trk_line_reg[t*LINE_W+:LINE_W] != trk_line_reg[u*LINE_W+:LINE_W]);
-        end
+  // Twins of the dvl_trk_match formal proof. No two valid trackers hold one line, a tracker is
+  // taken only when free, and a read id is issued only for a valid tracker with no read in flight.
+  logic line_clash;
+
+  always_comb begin
+    line_clash = 1'b0;
+    for (int t = 0; t < NTRK; t++) begin
+      for (int u = t + 1; u < NTRK; u++) begin
+        if (trk_valid_reg[t] && trk_valid_reg[u] && trk_line_reg[t*LINE_W+:LINE_W] == trk_line_reg[u*LINE_W+:LINE_W])
+          line_clash = 1'b1;
       end
-      if (m2_alloc) alloc_free_tracker : assert (!trk_valid_reg[alloc_trk]);
     end
   end
+
+  one_tracker_per_line: assert property (@(posedge clk) disable iff (rst) !line_clash);
+
+  alloc_free_tracker: assert property (@(posedge clk) disable iff (rst) m2_alloc |-> !trk_valid_reg[alloc_trk]);
+
+  // reads in flight, from the accepted address to the last beat
+  reg [NTRK-1:0] pending;
+  reg [NTRK-1:0] pending_single;
+  int unsigned pending_beats[NTRK];
+
+  wire r_take = ld_r_valid && ld_r_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pending <= '0;
+    end else begin
+      if (r_take) begin
+        if (pending_single[ld_r_id] || pending_beats[ld_r_id] == BEATS - 1) pending[ld_r_id] <= 1'b0;
+        pending_beats[ld_r_id] <= pending_beats[ld_r_id] + 1;
+      end
+      if (ld_ar_valid && ld_ar_ready) begin
+        pending[ld_ar_id] <= 1'b1;
+        pending_single[ld_ar_id] <= ld_ar_single;
+        pending_beats[ld_ar_id] <= 0;
+      end
+    end
+  end
+
+  read_id_free: assert property (@(posedge clk) disable iff (rst)
+      ld_ar_valid && ld_ar_ready |-> trk_valid_reg[ld_ar_id] && !pending[ld_ar_id]);
+
+  pending_valid: assert property (@(posedge clk) disable iff (rst) (pending & ~trk_valid_reg) == '0);
 
 endmodule
 
@@ -364,7 +493,8 @@ bind dvl_trk dvl_trk_checker #(
 bind dvl_trk_match dvl_trk_match_checker #(
     .NTRK(NTRK),
     .LINE_W(LINE_W),
-    .TRK_W(TRK_W)
+    .TRK_W(TRK_W),
+    .BEATS(BEATS)
 ) u_trk_match_checker (
     .*
 );
