@@ -732,6 +732,156 @@ each with its reason in the table.
 CI runs the rows of all seven units. The equivalence proofs are not rerun
 there.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, prints one
+PASS or FAIL line per proof with its mode and depth, and fails if a proof fails
+or does not finish within its time limit. Each harness instantiates one module
+at small sizes, drives its inputs freely under assumptions that encode the
+neighbours' rules of :doc:`interface` and :doc:`microarchitecture`, and states
+its properties as immediate assertions, because the Yosys flow takes no
+sequences. The invariants that k-induction needs to close a proof are asserted
+as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - module and sizes
+     - mode
+   * - ``dvl_skid``
+     - ``dvl_skid``, WIDTH = 8
+     - proved, k-induction depth 4
+   * - ``dvl_axi``
+     - ``dvl_axi`` with its five skid buffers, AXI_DATA_W = 64, NTRK = 4,
+       PA_W = 12
+     - proved, k-induction depth 6
+   * - ``dvl_trk_match``
+     - ``dvl_trk_match`` with ``dvl_trk_ni``, NTRK = 4, NRP = 8,
+       AXI_DATA_W = 64, PA_W = 12, AGE_W = 4
+     - proved, k-induction depth 6
+   * - ``dvl_trk_head``
+     - ``dvl_trk_head``, NRP = 8, AXI_DATA_W = 128, with the slot ring, the
+       line buffer state and both RAMs modelled by the harness
+     - proved, k-induction depth 8
+   * - ``dvl_opq``
+     - ``dvl_opq``, LQ_DEPTH = SQ_DEPTH = 2, AGE_W = 4, SIG_W = 4,
+       VLEN = 128
+     - proved, k-induction depth 6
+
+Each property also runs in every simulation as concurrent SVA in the bound
+checker named in the table. The skid buffer checker ``dvl_skid_checker`` is
+kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - proof
+     - kind
+     - SVA twin
+   * - every accepted entry leaves once and in order, and the output holds
+       valid and payload until it is taken
+     - ``dvl_skid``, ``dvl_axi``
+     - nothing lost, ordering
+     - ``dvl_skid_checker``: ``skid_in_order``, ``skid_out_held``,
+       ``skid_no_overflow``, ``skid_stable``
+   * - a sender waits at most one cycle after the sink takes an entry
+     - ``dvl_skid``
+     - progress
+     - ``dvl_skid_checker``: ``skid_ready_after_take``
+   * - every accepted read or write request leaves as exactly one AR or AW
+       beat, in order, with the fields of the interface's AXI behaviour
+       section
+     - ``dvl_axi``
+     - nothing lost, ordering
+     - ``dvl_axi_checker``: ``ar_in_order``, ``aw_in_order``
+   * - every W beat follows its accepted AW, and WLAST ends the burst on beat
+       AWLEN
+     - ``dvl_axi``
+     - ordering
+     - ``dvl_axi_checker``: ``w_burst_len``
+   * - ``idle`` is high only when no request, beat or response is held
+     - ``dvl_axi``
+     - nothing lost
+     - ``dvl_axi_checker``: ``idle_empty``
+   * - no two valid trackers hold one line, and a tracker is taken only when
+       free
+     - ``dvl_trk_match``
+     - ownership
+     - ``dvl_trk_match_checker``: ``one_tracker_per_line``,
+       ``alloc_free_tracker``
+   * - an AR is issued only for a valid tracker with no read in flight, and a
+       tracker stays valid while its read is in flight
+     - ``dvl_trk_match``
+     - ownership
+     - ``dvl_trk_match_checker``: ``read_id_free``, ``pending_valid``
+   * - every write-back item belongs to the oldest slot, which is filled, and
+       carries that slot's fill kind, cause and payload
+     - ``dvl_trk_head``
+     - ordering
+     - ``dvl_trk_checker``: ``wb_from_head``, ``wb_slot``
+   * - a live slot gives each of its beats once, lowest first, after the beat
+       has arrived, from its own buffer word and with that beat's error, and
+       its last item is marked
+     - ``dvl_trk_head``
+     - nothing lost, ordering
+     - ``dvl_trk_checker``: ``wb_beat_order``, ``wb_last``, ``wb_not_live``
+   * - while the oldest slot is filled, its beats have all arrived and
+       ``wb_ready`` is high, no more than three cycles pass without a
+       write-back item
+     - ``dvl_trk_head``
+     - progress
+     - ``dvl_trk_checker``: ``wb_progress``
+   * - queued ops are contiguous from the head and in age order, and the
+       tail is the first free entry
+     - ``dvl_opq``
+     - ordering, nothing lost
+     - ``dvl_opq_checker``: ``a_lq_contiguous``, ``a_lq_order``,
+       ``a_sq_contiguous``, ``a_sq_order``, ``a_lq_tail``, ``a_sq_tail``
+   * - a flush leaves no younger op queued
+     - ``dvl_opq``
+     - ordering
+     - ``dvl_opq_checker``: ``a_lq_flushed``, ``a_sq_flushed``
+   * - pass 1 runs once per store and in queue order, and pass 2 runs once,
+       for the oldest store, after its pass 1
+     - ``dvl_opq``
+     - ordering
+     - ``dvl_opq_checker``: ``a_p1_in_order``, ``a_pass1_fresh``,
+       ``a_done_started``, ``a_st_op_entry``, ``a_p2_head_only``,
+       ``a_pass2_head``, ``a_p2_after_p1``, ``a_pass2_fresh``
+   * - a load starts only once every older store has finished pass 1
+     - ``dvl_opq``
+     - ordering
+     - ``dvl_opq_checker``: ``a_start_after_pass1``
+
+Every harness resets the module in its first cycle and leaves reset free after
+that. The AXI harness assumes that the privilege input changes only while
+``idle`` is high. The tracker harness assumes that the memory returns beats only
+for reads in flight, a line read with BEATS beats and an element read with one.
+The head harness allocates slots into free ring entries with at least one beat
+each, fills an allocated slot once, and keeps a line buffer's arrived beats and
+their errors fixed until the buffer is taken again, which happens only while no
+filled live slot names it. Its RAM models return the address they were read at,
+so every output names the slot and the buffer word it came from. The queue
+harness numbers micro-ops in program order and keeps every queued age and the
+last commit age within half the age space. Its flushes and commits name issued
+ages no older than the last commit, and after a flush dispatch may go on from
+the next age. Pass-1 results name a store whose pass 1 is running, and a store
+completes only as the oldest store after its pass 2 has started.
+
+Each proof was shown to fail, with a counterexample trace, on one-line faults
+applied to a copy of its module.
+
+The head proof takes an arrived beat as final, and ``beat_final_on_arrival`` in
+``dvl_trk_checker`` checks in simulation that no beat is written after it has
+arrived. The element sequencer of ``dvl_trk_ni`` keeps that rule only because
+the generator builds every load run in non-decreasing beat order, as
+:doc:`microarchitecture` describes under non-idempotent requests. A bounded
+model check of the sequencer alone, run outside ``make formal``, shows that an
+element map returning to an earlier beat would write a beat after its arrival.
+
 Not yet covered
 ---------------
 
@@ -752,5 +902,4 @@ once no op is in flight. Their masks keep 70% of the elements active, except
 in ``random_dense``, and a 2,000-op run traps often but trims only 3 to 10
 fault-only-first loads.
 
-Line coverage, the cover points of the test plan and the formal proofs are
-not measured yet.
+Line coverage and the cover points of the test plan are not measured yet.

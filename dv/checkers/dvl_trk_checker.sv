@@ -348,6 +348,11 @@ module dvl_trk_checker #(
 
   wb_progress: assert property (@(posedge clk) disable iff (rst) stall <= STALL_BOUND);
 
+  // The head proof takes an arrived beat as final until its buffer is taken again, because
+  // the head may read it at once. An element read that returns to an earlier beat breaks that.
+  beat_final_on_arrival: assert property (@(posedge clk) disable iff (rst)
+      beat_valid |-> !buf_arrived_reg[word_of(beat_buf, beat_index)]);
+
 endmodule
 
 module dvl_trk_match_checker #(
