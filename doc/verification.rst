@@ -761,6 +761,9 @@ as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla.
      - ``dvl_trk_match`` with ``dvl_trk_ni``, NTRK = 4, NRP = 8,
        AXI_DATA_W = 64, PA_W = 12, AGE_W = 4
      - proved, k-induction depth 6
+   * - ``dvl_trk_ni``
+     - ``dvl_trk_ni``, AXI_DATA_W = 128
+     - proved, k-induction depth 4
    * - ``dvl_trk_head``
      - ``dvl_trk_head``, NRP = 8, AXI_DATA_W = 128, with the slot ring, the
        line buffer state and both RAMs modelled by the harness
@@ -817,6 +820,21 @@ kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
      - ``dvl_trk_match``
      - ownership
      - ``dvl_trk_match_checker``: ``read_id_free``, ``pending_valid``
+   * - the element reads of a non-idempotent slot go out one at a time, in
+       map order, with the slot's line and element size
+     - ``dvl_trk_ni``
+     - ordering
+     - ``dvl_trk_checker``: ``one_single``, ``dvl_trk_match_checker``:
+       ``ni_read_order``
+   * - a non-idempotent slot stops at its first error response or after its
+       last element, and every beat has then arrived
+     - ``dvl_trk_ni``
+     - ordering, nothing lost
+     - ``dvl_trk_match_checker``: ``ni_stop_rule``
+   * - no line buffer beat is written after it has arrived
+     - ``dvl_trk_ni``
+     - ordering
+     - ``dvl_trk_checker``: ``beat_final_on_arrival``
    * - every write-back item belongs to the oldest slot, which is filled, and
        carries that slot's fill kind, cause and payload
      - ``dvl_trk_head``
@@ -860,6 +878,10 @@ Every harness resets the module in its first cycle and leaves reset free after
 that. The AXI harness assumes that the privilege input changes only while
 ``idle`` is high. The tracker harness assumes that the memory returns beats only
 for reads in flight, a line read with BEATS beats and an element read with one.
+The sequencer harness starts the sequencer only while it is idle, answers only
+the read in flight, and gives each request at least one element, with run
+entries at distinct offsets in non-decreasing beat order, as the generator
+builds them (see :doc:`microarchitecture`, non-idempotent requests).
 The head harness allocates slots into free ring entries with at least one beat
 each, fills an allocated slot once, and keeps a line buffer's arrived beats and
 their errors fixed until the buffer is taken again, which happens only while no
@@ -874,13 +896,11 @@ completes only as the oldest store after its pass 2 has started.
 Each proof was shown to fail, with a counterexample trace, on one-line faults
 applied to a copy of its module.
 
-The head proof takes an arrived beat as final, and ``beat_final_on_arrival`` in
-``dvl_trk_checker`` checks in simulation that no beat is written after it has
-arrived. The element sequencer of ``dvl_trk_ni`` keeps that rule only because
-the generator builds every load run in non-decreasing beat order, as
-:doc:`microarchitecture` describes under non-idempotent requests. A bounded
-model check of the sequencer alone, run outside ``make formal``, shows that an
-element map returning to an earlier beat would write a beat after its arrival.
+The head proof takes an arrived beat as final, which the sequencer proof shows
+for non-idempotent slots. That proof needs the generator's beat order: a bounded
+model check of the sequencer alone, run outside ``make formal`` without that
+assumption, writes a beat after its arrival when an element map returns to an
+earlier beat (offsets 50, 16 and 48 with 16-byte beats).
 
 Not yet covered
 ---------------

@@ -381,6 +381,12 @@ module dvl_trk_match_checker #(
     input ld_ar_ready,
     input [TRK_W-1:0] ld_ar_id,
     input ld_ar_single,
+    input [5:0] ld_ar_ofs,
+    input [63:0] pl_map,
+    input [1:0] pl_eew,
+    input pl_emap,
+    input beat_last,
+    input ld_r_err,
     input ld_r_valid,
     input ld_r_ready,
     input [TRK_W-1:0] ld_r_id
@@ -469,6 +475,53 @@ module dvl_trk_match_checker #(
       ld_ar_valid && ld_ar_ready |-> trk_valid_reg[ld_ar_id] && !pending[ld_ar_id]);
 
   pending_valid: assert property (@(posedge clk) disable iff (rst) (pending & ~trk_valid_reg) == '0);
+
+  // Twins of the dvl_trk_ni formal proof. The element reads of a non-idempotent slot go out in
+  // map order, and the slot stops at its first error or after its last element. The payload
+  // arrives in the cycle after the sequencer starts.
+  localparam RUN_MAX = 8;
+  localparam ENTRY_W = 7;
+
+  logic ni_loading;
+  logic ni_emap;
+  logic [63:0] ni_map;
+  logic [63:0] ni_left_bytes;
+  logic [RUN_MAX-1:0] ni_left_entries;
+  logic [5:0] ni_next_ofs;
+
+  wire [63:0] ni_next_byte = ni_left_bytes & ~(ni_left_bytes - 64'd1);
+  wire [RUN_MAX-1:0] ni_next_entry = ni_left_entries & ~(ni_left_entries - 1'b1);
+  wire ni_none_left = ni_emap ? (ni_left_entries & ~ni_next_entry) == '0 : (ni_left_bytes & ~ni_next_byte) == '0;
+  wire ni_response = r_take && pending[ld_r_id] && pending_single[ld_r_id];
+
+  always_comb begin
+    ni_next_ofs = '0;
+    for (int k = 0; k < 64; k++) if (!ni_emap && ni_next_byte[k]) ni_next_ofs = 6'(k);
+    for (int k = 0; k < RUN_MAX; k++) if (ni_emap && ni_next_entry[k]) ni_next_ofs = ni_map[k*ENTRY_W+:6];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ni_loading <= 1'b0;
+    end else begin
+      ni_loading <= m2_alloc_ni;
+      if (ni_loading) begin
+        ni_emap <= pl_emap;
+        ni_map <= pl_map;
+        for (int k = 0; k < 64; k++) ni_left_bytes[k] <= !pl_emap && pl_map[k] && (k % (1 << pl_eew)) == 0;
+        for (int k = 0; k < RUN_MAX; k++) ni_left_entries[k] <= pl_emap && pl_map[k*ENTRY_W+6];
+      end else if (ni_response) begin
+        ni_left_bytes <= ni_left_bytes & ~ni_next_byte;
+        ni_left_entries <= ni_left_entries & ~ni_next_entry;
+      end
+    end
+  end
+
+  ni_read_order: assert property (@(posedge clk) disable iff (rst)
+      ld_ar_valid && ld_ar_ready && ld_ar_single |-> ld_ar_ofs == ni_next_ofs);
+
+  ni_stop_rule: assert property (@(posedge clk) disable iff (rst)
+      ni_response |-> beat_last == (ld_r_err || ni_none_left));
 
 endmodule
 

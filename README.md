@@ -73,7 +73,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets, and memories outside the RAM wrapper |
 | `make test`, `make perf` | the performance tests of `dv/tests/perf.txt` alone, at a fixed 60-cycle memory latency, with their figures in `build/perf/results.txt` |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (ordering, tracker ownership, nothing lost and progress in `dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_head` and `dvl_opq`) at small sizes, one PASS or FAIL line per proof with its mode and depth, about a minute (needs `sby`, `yosys` and `bitwuzla`) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (ordering, tracker ownership, nothing lost and progress in `dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head` and `dvl_opq`) at small sizes, one PASS or FAIL line per proof with its mode and depth, about a minute (needs `sby`, `yosys` and `bitwuzla`) |
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
 | `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, 20 to 60 minutes (outside CI) |
 | `make cases` | rebuilds the bare-metal reference programs and reruns them on QEMU to rewrite their expectation files (outside CI; needs `gcc-riscv64-unknown-elf` and `qemu-system-misc`) |
