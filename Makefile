@@ -14,6 +14,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
+COVERAGE_TIMEOUT ?= 300
 
 # compile jobs of one testbench build; the runners build several at once
 TB_BUILD_JOBS ?= 2
@@ -21,6 +22,9 @@ export TB_BUILD_JOBS
 
 # mutant builds compile the model without optimisation, because each one runs a single short test
 MUTANT_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# coverage builds measure rtl/ alone, because the config file switches the testbench and checkers off
+COVERAGE_TB_FLAGS ?= --coverage-line dv/coverage/coverage.vlt
 
 # units whose mutant rows run in ci
 MUTANT_UNITS ?= opq agen tlb trk ldal stb axi
@@ -108,6 +112,13 @@ mutants:
 # eqy proofs of the mutant rows marked equivalent
 mutant-proofs:
 	$(PYTHON) scripts/mutants.py prove --table dv/mutants/mutants.tsv --build $(BUILD)/mutant-proofs --jobs $(JOBS)
+
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) scripts/coverage.py --runs dv/coverage/runs.txt --exclusions dv/coverage/exclusions.txt \
+		--cover-points dv/coverage/cover_points.txt --rtl $(RTL) --build $(BUILD)/coverage --jobs $(JOBS) \
+		--timeout $(COVERAGE_TIMEOUT) --tb-flags '$(COVERAGE_TB_FLAGS)'
 
 # synthesis and timing, slow corner
 
