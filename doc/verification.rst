@@ -732,6 +732,124 @@ each with its reason in the table.
 CI runs the rows of all seven units. The equivalence proofs are not rerun
 there.
 
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of ``rtl/`` with
+Verilator's own coverage and checks the cover points of the random tests. It
+builds the server and edge testbenches again in ``build/coverage`` with
+``--coverage-line`` and the configuration file ``dv/coverage/coverage.vlt``,
+which switches coverage off in the testbench and the checkers, so only the
+files of ``rtl/`` carry points. Each run of ``dv/coverage/runs.txt`` writes its
+own data file, and ``verilator_coverage`` merges the files of the runs that
+passed into ``build/coverage/merged.dat``. The same tool writes
+``merged.info`` for lcov tools and an annotated copy of each source file in
+``build/coverage/annotated``.
+
+Verilator places a point on every statement block and on each arm of every
+``if``, ``case`` and conditional operator. A line is a source line that holds
+a point, and it is covered when one of its points was reached. A branch is an
+``if``, ``else if`` or ``else`` arm, an arm of a conditional operator or a case
+item. The counts of one source position are added over every instance and
+both builds, so a point is reached when any instance in either build reached
+it.
+Continuous assignments without a conditional operator and module instances
+hold no point, which is why ``dvl_top`` has none.
+
+The runs are lines of ``dv/tests/regress.txt`` and ``dv/tests/perf.txt`` with
+their seeds: the 2,000-op ``random_faults``, ``random_dense`` and
+``random_mix`` runs of the edge build, its directed tests, and the directed
+tests of the server build that take less than a minute there. The server's
+2,000-op runs, ``seg_boundary``, ``fault_stride``, ``fault_index``,
+``seg_straddle_second`` and the performance streams are left out to save time.
+
+The target fails when
+
+* the lines or the branches reached are below 90% of those in ``rtl/``, after
+  the exclusions,
+* a build or a run fails, a run leaves no data file, or a data file or a
+  ``COVER`` line cannot be parsed,
+* an exclusion removes no point, or
+* a cover point of ``dv/coverage/cover_points.txt`` is counted in no run.
+
+It writes the figures of each unit, the ten files with the most lines missed,
+the exclusions, the failed runs and the count of each cover point to
+``build/coverage/report.txt``. ``build/coverage/tally.txt`` holds three checks
+(lines, branches and cover points) and a failure for each run that failed,
+and ``.ci/run`` adds them to its totals.
+
+``dv/coverage/exclusions.txt`` takes one exclusion a line: an RTL file, a line,
+a line range or a pattern on the source text, and the reason. Code is
+excluded only where no input can reach it in any build, never because no run
+reaches it. It holds one exclusion, the default arm of the element-read state
+machine in ``dvl_trk_ni``, whose state register is reset and only ever written
+with its five state codes.
+
+``dv/coverage/cover_points.txt`` lists the kinds of the ``COVER`` groups under
+`Random runs`_ that the runs must reach, as group and kind: every class as a
+load and as a store (fault-only-first as a load only), every segment field count and whole-register count,
+every EEW of each form, the eight policies, the start points, each completion
+status and trap cause, the three kinds of mask, the AXI errors on reads and
+writes with reordered, interleaved and held responses, random and trap
+flushes, SFENCE.VMA, attribute table writes, squashed ops and non-idempotent
+accesses. A point is reached when the counts of all runs add up to at least one.
+
+``make coverage`` gives these figures over 85 runs of both builds, with the
+one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 123 cover
+points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines reached
+     - branches reached
+   * - ``dvl_opq``
+     - 246 of 246 (100%)
+     - 144 of 144 (100%)
+   * - ``dvl_agen*``
+     - 767 of 768 (99.9%)
+     - 408 of 409 (99.8%)
+   * - ``dvl_tlb*``
+     - 803 of 807 (99.5%)
+     - 244 of 248 (98.4%)
+   * - ``dvl_trk*``
+     - 335 of 335 (100%)
+     - 136 of 137 (99.3%)
+   * - ``dvl_ldal*``
+     - 370 of 370 (100%)
+     - 260 of 260 (100%)
+   * - ``dvl_stb*``
+     - 366 of 372 (98.4%)
+     - 213 of 218 (97.7%)
+   * - ``dvl_axi``
+     - 34 of 34 (100%)
+     - 31 of 31 (100%)
+   * - shared (``dvl_ram_1r1w``, ``dvl_skid``, ``dvl_func.vh``)
+     - 54 of 54 (100%)
+     - 15 of 15 (100%)
+   * - total
+     - 2,975 of 2,986 (99.6%)
+     - 1,451 of 1,462 (99.2%)
+
+No run reaches these points, which are gaps of the tests:
+
+* in ``dvl_stb``, the completion of a store line that closes with a fault
+  fill (six lines), and the fault arms of the first element and address of a
+  faulting run in element form that has no valid entry,
+* in ``dvl_tlb``, a Bare-mode load of a non-idempotent region that parks until
+  its op may read device memory (three lines),
+* in ``dvl_tlb_array``, a superpage fill that moves the superpage victim (one
+  line and three branches),
+* in ``dvl_agen_elem``, the arm of the group size of an indexed op that
+  needs less than one index row (one line), and
+* in ``dvl_trk_ni``, a cycle in ``ST_ISSUE`` without ``ar_ready``.
+
+A full ``make coverage`` took 806 s at ``JOBS=3`` on a shared machine with a
+load average of about 20, most of it in the two instrumented builds, which run
+side by side. With the builds in place, the runs took 117 s (236 s of
+processor time).
+
 Not yet covered
 ---------------
 
@@ -752,5 +870,4 @@ once no op is in flight. Their masks keep 70% of the elements active, except
 in ``random_dense``, and a 2,000-op run traps often but trims only 3 to 10
 fault-only-first loads.
 
-Line coverage, the cover points of the test plan and the formal proofs are
-not measured yet.
+The formal proofs are not run yet.
