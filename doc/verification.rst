@@ -752,16 +752,15 @@ a point, and it is covered when one of its points was reached. A branch is an
 ``if``, ``else if`` or ``else`` arm, an arm of a conditional operator or a case
 item. The counts of one source position are added over every instance and
 both builds, so a point is reached when any instance in either build reached
-it.
-Continuous assignments without a conditional operator and module instances
+it. Continuous assignments without a conditional operator and module instances
 hold no point, which is why ``dvl_top`` has none.
 
 The runs are lines of ``dv/tests/regress.txt`` and ``dv/tests/perf.txt`` with
 their seeds: the 2,000-op ``random_faults``, ``random_dense`` and
-``random_mix`` runs of the edge build, its directed tests, and the directed
-tests of the server build that take less than a minute there. The server's
-2,000-op runs, ``seg_boundary``, ``fault_stride``, ``fault_index``,
-``seg_straddle_second`` and the performance streams are left out to save time.
+``random_mix`` runs of the edge build, its directed tests, and 38 of the
+shorter directed runs of the server build. The server's random runs and its
+longer directed runs (such as ``seg_boundary``, ``fault_stride`` and
+``seg_straddle_second``) are left out to save time.
 
 The target fails when
 
@@ -832,7 +831,8 @@ points.
      - 2,975 of 2,986 (99.6%)
      - 1,451 of 1,462 (99.2%)
 
-No run reaches these points, which are gaps of the tests:
+No run reaches these points, which are gaps of the tests except where
+noted:
 
 * in ``dvl_stb``, the completion of a store line that closes with a fault
   fill (six lines), and the fault arms of the first element and address of a
@@ -841,8 +841,10 @@ No run reaches these points, which are gaps of the tests:
   its op may read device memory (three lines),
 * in ``dvl_tlb_array``, a superpage fill that moves the superpage victim (one
   line and three branches),
-* in ``dvl_agen_elem``, the arm of the group size of an indexed op that
-  needs less than one index row (one line), and
+* in ``dvl_agen_elem``, the arm of ``in_group_log`` for an index row that
+  holds fewer than NADDR indices (one line), which neither measured build can
+  take, because a server row holds at least eight and the edge build has no
+  such arm, and
 * in ``dvl_trk_ni``, a cycle in ``ST_ISSUE`` without ``ar_ready``.
 
 A full ``make coverage`` took 806 s at ``JOBS=3`` on a shared machine with a
