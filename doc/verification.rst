@@ -737,22 +737,22 @@ Coverage
 
 ``make coverage`` measures the line and branch coverage of ``rtl/`` with
 Verilator's own coverage and checks the cover points of the random tests. It
-builds the server and edge testbenches again in ``build/coverage`` with
-``--coverage-line`` and the configuration file ``dv/coverage/coverage.vlt``,
-which switches coverage off in the testbench and the checkers, so only the
-files of ``rtl/`` carry points. Each run of ``dv/coverage/runs.txt`` writes its
-own data file, and ``verilator_coverage`` merges the files of the runs that
-passed into ``build/coverage/merged.dat``. The same tool writes
-``merged.info`` for lcov tools and an annotated copy of each source file in
-``build/coverage/annotated``.
+builds the server, edge, ``x_small`` and ``x_wide`` testbenches again in
+``build/coverage`` with ``--coverage-line`` and the configuration file
+``dv/coverage/coverage.vlt``, which switches coverage off in the testbench and
+the checkers, so only the files of ``rtl/`` carry points. Each run of
+``dv/coverage/runs.txt`` writes its own data file, and ``verilator_coverage``
+merges the files of the runs that passed into ``build/coverage/merged.dat``.
+The same tool writes ``merged.info`` for lcov tools and an annotated copy of
+each source file in ``build/coverage/annotated``.
 
 Verilator places a point on every statement block and on each arm of every
 ``if``, ``case`` and conditional operator. A line is a source line that holds
 a point, and it is covered when one of its points was reached. A branch is an
 ``if``, ``else if`` or ``else`` arm, an arm of a conditional operator or a case
 item. The counts of one source position are added over every instance and
-both builds, so a point is reached when any instance in either build reached
-it. Continuous assignments without a conditional operator and module instances
+every build, so a point is reached when any instance in any build reached it.
+Continuous assignments without a conditional operator and module instances
 hold no point, which is why ``dvl_top`` has none.
 
 The runs are lines of ``dv/tests/regress.txt`` and ``dv/tests/perf.txt`` with
@@ -760,7 +760,11 @@ their seeds: the 2,000-op ``random_faults``, ``random_dense`` and
 ``random_mix`` runs of the edge build, its directed tests, and 38 of the
 shorter directed runs of the server build. The server's random runs and its
 longer directed runs (such as ``seg_boundary``, ``fault_stride`` and
-``seg_straddle_second``) are left out to save time.
+``seg_straddle_second``) are left out to save time. The short ``us_load``,
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs of the CI
+extremes with one lane (``x_small`` with a 64-bit port, ``x_wide`` with a
+512-bit port and two addresses a cycle) reach code that depends on those
+sizes.
 
 The target fails when
 
@@ -793,7 +797,7 @@ writes with reordered, interleaved and held responses, random and trap
 flushes, SFENCE.VMA, attribute table writes, squashed ops and non-idempotent
 accesses. A point is reached when the counts of all runs add up to at least one.
 
-``make coverage`` gives these figures over 85 runs of both builds, with the
+``make coverage`` gives these figures over 93 runs of the four builds, with the
 one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 123 cover
 points.
 
@@ -807,8 +811,8 @@ points.
      - 246 of 246 (100%)
      - 144 of 144 (100%)
    * - ``dvl_agen*``
-     - 767 of 768 (99.9%)
-     - 408 of 409 (99.8%)
+     - 768 of 768 (100%)
+     - 409 of 409 (100%)
    * - ``dvl_tlb*``
      - 803 of 807 (99.5%)
      - 244 of 248 (98.4%)
@@ -828,11 +832,10 @@ points.
      - 54 of 54 (100%)
      - 15 of 15 (100%)
    * - total
-     - 2,975 of 2,986 (99.6%)
-     - 1,451 of 1,462 (99.2%)
+     - 2,976 of 2,986 (99.7%)
+     - 1,452 of 1,462 (99.3%)
 
-No run reaches these points, which are gaps of the tests except where
-noted:
+No run reaches these points, which are gaps of the tests:
 
 * in ``dvl_stb``, the completion of a store line that closes with a fault
   fill (six lines), and the fault arms of the first element and address of a
@@ -840,17 +843,12 @@ noted:
 * in ``dvl_tlb``, a Bare-mode load of a non-idempotent region that parks until
   its op may read device memory (three lines),
 * in ``dvl_tlb_array``, a superpage fill that moves the superpage victim (one
-  line and three branches),
-* in ``dvl_agen_elem``, the arm of ``in_group_log`` for an index row that
-  holds fewer than NADDR indices (one line), which neither measured build can
-  take, because a server row holds at least eight and the edge build has no
-  such arm, and
+  line and three branches), and
 * in ``dvl_trk_ni``, a cycle in ``ST_ISSUE`` without ``ar_ready``.
 
-A full ``make coverage`` took 806 s at ``JOBS=3`` on a shared machine with a
-load average of about 20, most of it in the two instrumented builds, which run
-side by side. With the builds in place, the runs took 117 s (236 s of
-processor time).
+A full ``make coverage`` took 1,287 s at ``JOBS=3`` on a shared machine with a
+load average of about 20 (1,576 s of processor time), most of it in the four
+instrumented builds.
 
 Not yet covered
 ---------------

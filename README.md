@@ -73,7 +73,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets, and memories outside the RAM wrapper |
 | `make test`, `make perf` | the performance tests of `dv/tests/perf.txt` alone, at a fixed 60-cycle memory latency, with their figures in `build/perf/results.txt` |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
-| `make coverage` | line and branch coverage of `rtl/` over the runs of `dv/coverage/runs.txt` in instrumented server and edge builds, and the test plan's cover points of `dv/coverage/cover_points.txt`, failing below 90% of lines or of branches (report in `build/coverage/report.txt`) |
+| `make coverage` | line and branch coverage of `rtl/` over the runs of `dv/coverage/runs.txt` in instrumented server, edge, `x_small` and `x_wide` builds, and the test plan's cover points of `dv/coverage/cover_points.txt`, failing below 90% of lines or of branches (report in `build/coverage/report.txt`) |
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
 | `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, 20 to 60 minutes (outside CI) |
 | `make cases` | rebuilds the bare-metal reference programs and reruns them on QEMU to rewrite their expectation files (outside CI; needs `gcc-riscv64-unknown-elf` and `qemu-system-misc`) |
