@@ -348,7 +348,6 @@ def main():
             os.remove(path)
     shutil.rmtree(annotated, ignore_errors=True)
     failures = len(failed_runs)
-    checks_passed = 0
     if not passed_runs:
         print("coverage: no run passed, nothing to merge")
         with open(tally_path, "w") as out:
