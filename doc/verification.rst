@@ -823,8 +823,8 @@ points.
      - 370 of 370 (100%)
      - 260 of 260 (100%)
    * - ``dvl_stb*``
-     - 366 of 372 (98.4%)
-     - 213 of 218 (97.7%)
+     - 377 of 383 (98.4%)
+     - 217 of 222 (97.7%)
    * - ``dvl_axi``
      - 34 of 34 (100%)
      - 31 of 31 (100%)
@@ -832,8 +832,8 @@ points.
      - 54 of 54 (100%)
      - 15 of 15 (100%)
    * - total
-     - 2,976 of 2,986 (99.7%)
-     - 1,452 of 1,462 (99.3%)
+     - 2,987 of 2,997 (99.7%)
+     - 1,456 of 1,466 (99.3%)
 
 No run reaches these points, which are gaps of the tests:
 
@@ -846,9 +846,9 @@ No run reaches these points, which are gaps of the tests:
   line and three branches), and
 * in ``dvl_trk_ni``, a cycle in ``ST_ISSUE`` without ``ar_ready``.
 
-A full ``make coverage`` took 1,287 s at ``JOBS=3`` on a shared machine with a
-load average of about 20 (1,576 s of processor time), most of it in the four
-instrumented builds.
+Two full runs of ``make coverage`` at ``JOBS=3`` on a shared machine with a
+load average of 17 to 20 took 803 s and 1,287 s, each with about 1,570 s of
+processor time, most of it in the four instrumented builds.
 
 Not yet covered
 ---------------
