@@ -16,6 +16,7 @@ TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 4
+COVERAGE_TIMEOUT ?= 300
 
 # compile jobs of one testbench build; the runners build several at once
 TB_BUILD_JOBS ?= 2
@@ -23,6 +24,9 @@ export TB_BUILD_JOBS
 
 # mutant builds compile the model without optimisation, because each one runs a single short test
 MUTANT_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# coverage builds measure rtl/ alone, because the config file switches the testbench and checkers off
+COVERAGE_TB_FLAGS ?= --coverage-line dv/coverage/coverage.vlt
 
 # units whose mutant rows run in ci
 MUTANT_UNITS ?= opq agen tlb trk ldal stb axi
@@ -116,6 +120,13 @@ mutant-proofs:
 
 formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) scripts/coverage.py --runs dv/coverage/runs.txt --exclusions dv/coverage/exclusions.txt \
+		--cover-points dv/coverage/cover_points.txt --rtl $(RTL) --build $(BUILD)/coverage --jobs $(JOBS) \
+		--timeout $(COVERAGE_TIMEOUT) --tb-flags '$(COVERAGE_TB_FLAGS)'
 
 # synthesis and timing, slow corner
 
