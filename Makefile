@@ -14,6 +14,9 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS ?= 4
+COVERAGE_TIMEOUT ?= 300
 
 # compile jobs of one testbench build; the runners build several at once
 TB_BUILD_JOBS ?= 2
@@ -21,6 +24,9 @@ export TB_BUILD_JOBS
 
 # mutant builds compile the model without optimisation, because each one runs a single short test
 MUTANT_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# coverage builds measure rtl/ alone, because the config file switches the testbench and checkers off
+COVERAGE_TB_FLAGS ?= --coverage-line dv/coverage/coverage.vlt
 
 # units whose mutant rows run in ci
 MUTANT_UNITS ?= opq agen tlb trk ldal stb axi
@@ -108,6 +114,19 @@ mutants:
 # eqy proofs of the mutant rows marked equivalent
 mutant-proofs:
 	$(PYTHON) scripts/mutants.py prove --table dv/mutants/mutants.tsv --build $(BUILD)/mutant-proofs --jobs $(JOBS)
+
+# proofs of dv/formal at small sizes
+.PHONY: formal
+
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) scripts/coverage.py --runs dv/coverage/runs.txt --exclusions dv/coverage/exclusions.txt \
+		--cover-points dv/coverage/cover_points.txt --rtl $(RTL) --build $(BUILD)/coverage --jobs $(JOBS) \
+		--timeout $(COVERAGE_TIMEOUT) --tb-flags '$(COVERAGE_TB_FLAGS)'
 
 # synthesis and timing, slow corner
 
