@@ -1086,7 +1086,7 @@ it unchanged.
   ``dv/gate/dvl_gate_flops.v`` models the one flop cell that synthesis uses.
 
 ``make pnr-sizes`` counts the generic gates and flops of every module with
-the hierarchy kept. The counts run below the flow's cells (207,446 against
+the hierarchy kept. The counts run below the flow's cells (207,876 against
 288,312 for the whole top) and decide what can be laid out here.
 
 .. list-table::
@@ -1111,10 +1111,10 @@ the hierarchy kept. The counts run below the flow's cells (207,446 against
      - 20,700
      - not run yet
    * - ``dvl_agen``
-     - 29,500
+     - 29,400
      - not run yet
    * - ``dvl_stb``
-     - 103,800 (``dvl_stb_seg`` 33,200)
+     - 104,300 (``dvl_stb_seg`` 33,200, ``dvl_stb_join`` 14,200)
      - too large to route here at any supported size
 
 Results of the runs so far, each from ``make pnr-unit``:
@@ -1137,8 +1137,10 @@ Results of the runs so far, each from ``make pnr-unit``:
      - +1,782.3, +23.4
      - 24 min, 1.7 GB
 
-On the synthesized x_small top (288,312 cells), ``make pnr-gate-reset``
-passes: every control output is unknown before the first clock and known
+The flow's synthesis of the whole top and the gate-level checks ran on the
+design before ``dvl_stb`` was split into its join and line units, which
+changed no other unit. On that synthesized x_small top (288,312 cells),
+``make pnr-gate-reset`` passes: every control output is unknown before the first clock and known
 from the end of reset on, and 342 data output bits are still unknown 32
 cycles after reset, which is allowed because their valids are low.
 ``make pnr-gate-test`` has not run to the end. Its Verilator build of the

@@ -106,7 +106,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
-| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (288,312 cells) | `make pnr-gate-reset` |
+| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (288,312 cells, before `dvl_stb` was split into its join and line units) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | not run, because the Verilator build was still in its front end after 29 minutes | `make pnr-gate-test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +225.4 ps (591,081 cells, 74,229 um2 without the two RAMs) | `make synth` |
 
@@ -114,7 +114,7 @@ Rates are counted between the first and the last R beat of a stream of at least 
 
 The worst setup paths of that run go from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags (`u_trk.buf_refs_reg`) through the compare with the lines of a write response (+225.4 ps), then the element generators' 64-bit adds (+226.9 ps). The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +778.1 ps. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesizes to 288,312 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesized to 288,312 cells in the OpenROAD flow (`make pnr-netlist`, before the store buffer split), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
 
