@@ -23,6 +23,7 @@ package dvl_tb_pkg;
   `include "tests/dvl_tests_random.sv"
   `include "tests/dvl_tests_order.sv"
   `include "tests/dvl_tests_ldal.sv"
+  `include "tests/dvl_tests_xlate.sv"
   `include "tests/dvl_test_list.sv"
 
   // set by the testbench top before the first clock edge

@@ -348,6 +348,7 @@ module dvl_tb_top
     cfg.pa_w = PA_W;
     cfg.age_w = AGE_W;
     cfg.npreg = 1 << PREG_W;
+    cfg.sq_depth = SQ_DEPTH;
     env = new(cfg, seed);
     env.test_name = test_name;
     env.build_name = build_name();

@@ -12,6 +12,7 @@ class dvl_cfg;
   int pa_w;
   int age_w;
   int npreg;
+  int sq_depth;
 
   function int vlenb();
     return vlen / 8;

@@ -104,6 +104,8 @@ typedef enum int {
 class dvl_action;
   // applied once no op is in flight, without waiting for idle
   bit busy_ok;
+  // applied in its turn among the ops, with older ops still in flight
+  bit anytime;
 
   virtual function void apply(dvl_env env);
   endfunction
@@ -460,6 +462,17 @@ class dvl_env;
   int random_flushes;
   int apb_writes;
 
+  // translation seen at the walker and issue ports: leaves by level, walks that failed, sv48 walks,
+  // csr changes, fences by form (global, address, asid, both) and actions taken with ops in flight
+  int walk_leaves[4];
+  int walk_access_faults;
+  int walk_page_faults;
+  int sv48_walks;
+  int asid_changes;
+  int mode_changes;
+  int sfence_forms[4];
+  int actions_in_flight;
+
   // memory behaviour seen at the port: error beats and responses taken, reads finished ahead of an older
   // one, beats of one read between those of another, and cycles a ready beat or response was held back
   int r_slverr;
@@ -474,6 +487,11 @@ class dvl_env;
   // completions taken, with their ops, in the order taken
   dvl_cpl cpl_log[$];
   dvl_uop cpl_ops[$];
+  longint cpl_cycles[$];
+
+  // ops accepted, in the order accepted
+  dvl_uop dispatch_ops[$];
+  longint dispatch_cycles[$];
 
   // neighbour status
   int walks_outstanding;

@@ -97,6 +97,20 @@ class dvl_random_cover;
     add("issue.attr_write", env.apb_writes);
     add("issue.squashed", env.ops_squashed);
     add("ni.access", env.ni.accesses);
+    add("walk.leaf_4k", env.walk_leaves[0]);
+    add("walk.leaf_2m", env.walk_leaves[1]);
+    add("walk.leaf_1g", env.walk_leaves[2]);
+    add("walk.leaf_512g", env.walk_leaves[3]);
+    add("walk.access", env.walk_access_faults);
+    add("walk.page_fault", env.walk_page_faults);
+    add("walk.sv48", env.sv48_walks);
+    add("issue.asid_change", env.asid_changes);
+    add("issue.mode_change", env.mode_changes);
+    add("issue.sfence_global", env.sfence_forms[0]);
+    add("issue.sfence_addr", env.sfence_forms[1]);
+    add("issue.sfence_asid", env.sfence_forms[2]);
+    add("issue.sfence_addr_asid", env.sfence_forms[3]);
+    add("issue.action_in_flight", env.actions_in_flight);
   endfunction
 
   // one line per group, then every promised count still at zero

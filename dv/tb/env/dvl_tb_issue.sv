@@ -361,6 +361,8 @@ module dvl_tb_issue
       e.op = presented.op;
       env.post(e);
     end
+    env.dispatch_ops.push_back(presented.op);
+    env.dispatch_cycles.push_back(longint'(cycle));
     env.ops_dispatched++;
     env.last_progress = longint'(cycle);
     presented = null;
@@ -403,6 +405,7 @@ module dvl_tb_issue
     end
     env.cpl_log.push_back(c);
     env.cpl_ops.push_back(f.op);
+    env.cpl_cycles.push_back(longint'(cycle));
     f.completed = 1;
     f.trapped = m_cpl_status == 2'd1;
     env.ops_completed++;
@@ -650,6 +653,12 @@ module dvl_tb_issue
       present_op(item);
       return;
     end
+    if (item.kind == ITEM_ACTION && item.action.anytime) begin
+      if (flights.size() > 0) env.actions_in_flight++;
+      void'(env.steps.pop_front());
+      item.action.apply(env);
+      return;
+    end
     // a fence needs only the older ops completed, so it may meet walks of squashed ops
     if (flights.size() != 0 || in_reset) return;
     if (!idle && !(item.kind == ITEM_SFENCE || (item.kind == ITEM_ACTION && item.action.busy_ok)))
@@ -664,6 +673,8 @@ module dvl_tb_issue
     void'(env.steps.pop_front());
     case (item.kind)
       ITEM_CSR: begin
+        if (item.asid != env.xcfg.asid) env.asid_changes++;
+        if (item.satp_mode != env.xcfg.satp_mode) env.mode_changes++;
         env.xcfg.satp_mode = item.satp_mode;
         env.xcfg.root_ppn = item.root_ppn;
         env.xcfg.asid = item.asid;
@@ -712,6 +723,7 @@ module dvl_tb_issue
       env.post(e);
       sfence_q = 0;
       env.sfences++;
+      env.sfence_forms[{s_sfence_rs2_valid, s_sfence_rs1_valid}]++;
       env.sfence_accepted.push_back(longint'(cycle));
       state = RUN;
     end

@@ -139,6 +139,7 @@ module dvl_tb_ptw
             env.fail($sformatf("cycle %0d: walk request on slot %0d of %0d", cycle, m_ptw_req_id, NWALK));
           post_walk(EV_WALK_REQ, longint'(cycle), int'(m_ptw_req_id), u64_t'(m_ptw_req_vpn), 2'd0,
                     u64_t'(env.xcfg.asid), 0);
+          if (env.xcfg.satp_mode == 4'd9) env.sv48_walks++;
           walk_id.push_back(int'(m_ptw_req_id));
           walk_vpn.push_back(u64_t'(m_ptw_req_vpn));
           walk_stale.push_back(0);
@@ -189,6 +190,11 @@ module dvl_tb_ptw
               ctl.stale_answered[walk_vpn[pick]] = longint'(cycle) + 1;
             end
           end
+          case (status)
+            2'd0: env.walk_leaves[level]++;
+            2'd1: env.walk_page_faults++;
+            default: env.walk_access_faults++;
+          endcase
           rsp_valid_q = 1;
           post_walk(EV_WALK_RSP, longint'(cycle) + 1, walk_id[pick], walk_vpn[pick], status,
                     status == 2'd0 ? pte : 64'd0, level);

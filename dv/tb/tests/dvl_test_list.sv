@@ -196,6 +196,18 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_ni_first_miss t = new();
       test = t;
     end
+    "random_xlate": begin
+      dvl_test_random_xlate t = new();
+      test = t;
+    end
+    "stale_xlate": begin
+      dvl_test_stale_xlate t = new();
+      test = t;
+    end
+    "sq_recycle": begin
+      dvl_test_sq_recycle t = new();
+      test = t;
+    end
     "drain_decerr": begin
       dvl_test_drain_decerr t = new();
       test = t;
