@@ -25,8 +25,11 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        older op has completed, flushes at random ages (never past a
        committed op) and sends SFENCE.VMA after some flushes, flushes every
        younger op after a trap, and changes the translation CSRs only while
-       ``idle`` is high. It also writes the attribute table over APB while
-       the unit is idle and reads each register back
+       ``idle`` is high. A test's page-table change is applied once every
+       older op has completed or, where it leaves the outcome of every
+       translation unchanged, at its turn among the ops. It also writes the
+       attribute table over APB while the unit is idle and reads each
+       register back
    * - lane register files
      - row reads on ports A and D with random ready and response latency,
        lane writes with random ready
@@ -315,6 +318,33 @@ reported but do not fail the target.
        32 lines instead of 8, so that stores meet error responses as often
        as loads do. It runs in the edge build only, because 2,000 server
        ops take several minutes
+   * - ``random_xlate``
+     - generated ops of every class in four sets of page tables (three
+       Sv39, one Sv48), the last of which reuses the ASID of the second, over
+       4 KB pages, pages whose walk gets an
+       access fault, 2 MB, 1 GB and (Sv48) 512 GB superpages, and a window
+       whose 4 KB pages are folded into a 2 MB superpage of the same frames
+       and split again while ops are in flight. A no-store or no-load page
+       makes the 2 MB superpage of one space, the 1 GB superpage and the
+       folded superpage of another space non-uniform over the attribute
+       table. ASID and mode switches, and pages moved to fresh
+       frames, are followed by fences of every form (see `Random runs`_)
+   * - ``stale_xlate``
+     - a page is moved to a frame holding the same bytes while the TLB
+       still holds its old translation. Loads before the fence may read the
+       old frame, which the address monitor counts as ``stale_reads`` (the
+       test fails if there are none). The fence rotates over the four forms,
+       the old frame then changes, and loads and a store after the fence
+       must use the new one
+   * - ``sq_recycle``
+     - a store queue filled by stores whose oldest and youngest meet the
+       range of the load behind them, then as many younger stores, the
+       first over the load's bytes, and a load that must see it. Writes
+       answer after 120 to 200 cycles. The younger stores take the freed
+       entries while the load still waits, and in at least half of the six
+       rounds the load must have been accepted before the oldest store
+       completed and the first younger store accepted more than 40 cycles
+       after the load and before the load completed
    * - ``unit_tlb``
      - the TLB alone against an independent Sv39/Sv48 translation model:
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
@@ -343,7 +373,8 @@ The shipped builds run every test, and ``make test`` also runs the
 performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
-the unit testbenches.
+the unit testbenches, and ``x_small`` (the smallest TLB and a store queue of
+two) also runs ``random_xlate``, ``stale_xlate`` and ``sq_recycle``.
 
 The reference model reads the AXI error map when an op is dispatched, and
 the memory when a read or write is accepted, so tests change the map only
@@ -412,6 +443,26 @@ IDs and holds back R beats, B responses and every ready signal (the mild
 backpressure of the base test), and the issue logic flushes at random about
 once every 250 cycles, a quarter of the flushes followed by SFENCE.VMA.
 
+``random_xlate`` draws its ops with the same generator from six windows of
+16 or 24 pages, the 4 KB window three times as often as each of the others
+(4 KB pages, pages 0 to 7 of whose window fail their level-0 PTE read, the
+2 MB, 1 GB and 512 GB superpages, and the window that is folded and split).
+The 512 GB window is drawn only in the Sv48 set, and the 1 GB superpage
+is global and maps the same frames in every set. Every 100 ops (50 in runs
+of fewer than 1,000 ops) the issue logic switches to another set while
+``idle`` is high, first to the Sv48 set, then to the second and then to the
+fourth, which takes over the second set's ASID. A mode switch, and a switch
+to a set whose ASID another set used last, is followed by a fence by the new
+ASID or, in a quarter of them, a global one. Any other switch is followed by
+no fence, a fence by address, by the old or new ASID, or by both, in turn. Every 45 ops the fold window is folded or
+split in every space at once, at its turn among the ops and with older ops
+in flight, which is allowed because every page keeps its frame and
+permissions, so either translation gives the same result. Every 60 ops a
+4 KB page of the current space moves to a fresh frame once every older op
+has completed, and a fence by address, by address and ASID, by ASID or a
+global one, in turn, follows before any younger op. The random flushes and
+their fences are those of ``random_mix``.
+
 Each run ends with a coverage summary of ``COVER`` lines, one for each group
 below, and fails with ``COVER MISSING`` for every kind it promises that
 never occurred.
@@ -446,8 +497,16 @@ never occurred.
        another read was part-way through, and cycles in which a ready R beat
        or B response was held back
    * - ``issue``
-     - random flushes, flushes after a trap, SFENCE.VMA, attribute table
-       writes and squashed ops
+     - random flushes, flushes after a trap, SFENCE.VMA (also by form:
+       ``sfence_global``, ``sfence_addr``, ``sfence_asid`` and
+       ``sfence_addr_asid``), attribute table writes, squashed ops, ASID and
+       mode changes, and program actions applied with ops in flight
+   * - ``walk``
+     - walker answers by leaf size (``leaf_4k`` to ``leaf_512g``), page
+       faults and access faults, and walks requested in Sv48
+   * - ``xlate``
+     - folds and splits, moved pages and ASIDs taken over by other tables in
+       ``random_xlate``
    * - ``ni``
      - accesses to non-idempotent regions
 
@@ -472,6 +531,13 @@ times. ``random_faults`` does not promise each error kind, because its
 eight error lines, each SLVERR or DECERR at random, gave no write DECERR in
 2,000 ops of seed 1005 and no read SLVERR in seed 1009, and that is why
 ``random_dense`` was added.
+
+``random_xlate`` also promises 4 KB, 2 MB and 1 GB leaves, a walker access
+fault and load and store access faults. With 45 ops or more it promises a
+fold and an action applied with ops in flight, with one switch period or
+more an ASID change, a mode change, Sv48 walks and a 512 GB leaf, with three
+an ASID taken over by other tables (``xlate.asid_reuse``), and with 240 ops
+or more a moved page and a fence of each of the four forms.
 
 The random tests allow 500 cycles an op where that is more than the default
 run limit of 400,000 cycles, because 2,000 ops of the server build need
@@ -735,22 +801,26 @@ there.
 Not yet covered
 ---------------
 
-The runs listed in ``dv/tests/known_issues.txt`` fail on the design. All but
-one fail because a segment store issues write transactions that break the
-joining rule of :doc:`interface` (one transaction more or fewer than the
-model, next to a segment that straddles a line), which only the AW address
-check sees, because the bytes written are right. The other is one seed of the
-server gather-with-misses target. No run has yet taken the address monitor's
-path for translations the TLB may still hold (``stale_reads`` is 0 in every
-run of the list), so that path is checked only by reading.
+The runs listed in ``dv/tests/known_issues.txt`` fail on the design, each
+with its reason there.
 
-The random tests map 4 KB pages in Sv39 under one ASID, and place their AXI
-errors on data lines only, so they make no walker access fault, superpage,
-Sv48 walk or ASID change (``walk_access``, ``superpage``, ``tlb_pages`` and
-``asid_switch`` drive these). They send SFENCE.VMA only after a random flush,
-once no op is in flight. Their masks keep 70% of the elements active, except
-in ``random_dense``, and a 2,000-op run traps often but trims only 3 to 10
-fault-only-first loads.
+The address monitor's path for translations the TLB may still hold is taken
+by ``stale_xlate`` only (``stale_reads`` was 91 in the server build, seed
+301, and 88 in the edge build, seed 302). ``random_xlate`` moves pages too,
+but fences each one before any younger op, so its count stays at 0.
+
+Only ``random_xlate`` makes walker access faults, superpage leaves, Sv48
+walks and ASID changes at random. The other random tests map 4 KB Sv39 pages
+under one ASID and place their AXI errors on data lines only. A fence may be
+presented only once every older op has completed, so the random fences meet
+squashed ops, next-page walks and reads still draining, never an op that can
+still complete. Page tables change while such an op is in flight only in
+the folds and splits of ``random_xlate``, which keep every page on its
+frame. No test moves a page to another frame while an op that uses it can
+still complete, because the reference model translates at dispatch and
+cannot tell which translation the op will take. The random masks keep 70% of
+the elements active, except in ``random_dense``, and a 2,000-op run traps
+often but trims only 3 to 10 fault-only-first loads.
 
 Line coverage, the cover points of the test plan and the formal proofs are
 not measured yet.

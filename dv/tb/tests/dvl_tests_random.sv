@@ -16,7 +16,7 @@ endclass
 
 typedef class dvl_test_random_xlate;
 
-// one address space of random_xlate: its tables, mode and asid, and the two forms of its fold window
+// one set of page tables of random_xlate: its mode and asid, and the two forms of its fold window
 class dvl_xlate_space;
   dvl_pt_builder pt;
   bit [3:0] mode;
@@ -40,9 +40,9 @@ class dvl_xlate_change extends dvl_action;
 endclass
 
 // random ops over 4 KB pages, 2 MB, 1 GB and (sv48) 512 GB superpages and pages whose walk fails, in
-// three address spaces (two sv39, one sv48) with their own asids, switched while idle. Superpages are
-// folded from and split back into 4 KB pages of the same frames while ops are in flight, and pages are
-// remapped to fresh frames ahead of a fence of every form
+// four table sets (three sv39, one sv48) switched while idle, the last of which reuses the asid of the
+// second. Superpages are folded from and split back into 4 KB pages of the same frames while ops are
+// in flight, and pages are remapped to fresh frames ahead of a fence of every form
 class dvl_test_random_xlate extends dvl_test_random_mix;
   localparam u64_t PAGES_VA = 64'h0000_0012_3400_0000;
   localparam u64_t WALK_VA = 64'h0000_0012_8000_0000;
@@ -70,12 +70,13 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
   int fold_every = 45;
   int remap_every = 60;
 
-  dvl_xlate_space spaces[3];
+  dvl_xlate_space spaces[4];
   int current;
+  int asid_owner[int];
+  int asid_reuses;
   u64_t next_fresh = 64'h0700_0000;
   int folds;
   int remaps;
-  int switches_to_sv48;
 
   function void add_windows(u64_t va, int weight, int pages);
     repeat (weight) gen.add_window(va, va + (u64_t'(pages) << 12));
@@ -156,18 +157,26 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     endcase
   endfunction
 
-  // an asid switch needs no fence while each asid keeps its tables, and a mode switch takes one
+  // an asid switch needs no fence while each asid keeps its tables, and a mode switch or an asid
+  // taken over by other tables takes one
   function void add_switch(dvl_env env, int serial);
     int target;
     int old;
+    bit reused;
     old = current;
-    if (switches_to_sv48 == 0) target = 2;
-    else target = (current + env.rng.range(1, 2)) % 3;
-    if (target == 2) switches_to_sv48++;
+    case (serial)
+      0: target = 2;
+      1: target = 1;
+      2: target = 3;
+      default: target = (current + env.rng.range(1, 3)) % 4;
+    endcase
+    reused = asid_owner.exists(int'(spaces[target].asid)) && asid_owner[int'(spaces[target].asid)] != target;
+    asid_owner[int'(spaces[target].asid)] = target;
     current = target;
     add_csr(env, target);
-    if (spaces[old].mode != spaces[target].mode) begin
-      if (env.rng.chance(50)) add_sfence(env, 0, 0, 0);
+    if (reused) asid_reuses++;
+    if (spaces[old].mode != spaces[target].mode || reused) begin
+      if (env.rng.chance(25)) add_sfence(env, 0, 0, 0);
       else add_sfence(env, 2, 0, spaces[target].asid);
     end else begin
       case (serial % 4)
@@ -249,7 +258,11 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     build_space(env, 0, 4'd8, 64'h0010_0000);
     build_space(env, 1, 4'd8, 64'h0030_0000);
     build_space(env, 2, 4'd9, 64'h0050_0000);
+    build_space(env, 3, 4'd8, 64'h0070_0000);
+    spaces[3].asid = spaces[1].asid;
     current = 0;
+    asid_owner[int'(spaces[0].asid)] = 0;
+    if (op_count < 1000) switch_every = 50;
     pt = spaces[0].pt;
     env.xcfg.satp_mode = spaces[0].mode;
     env.xcfg.root_ppn = spaces[0].pt.root_ppn();
@@ -267,10 +280,11 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     env.knobs.flush_permille = 4;
     env.knobs.sfence_after_flush_pct = 25;
 
-    // one no-store page in the first space's megapage and one no-load page in the gigapage, so
-    // neither superpage is uniform over the attribute table
+    // one no-store page in the first space's megapage, one no-load page in the gigapage and one
+    // no-store page under the second space's fold, so none of these is uniform over the table
     dvl_attr_steps::region(env, 0, 64'h0a00_0000 + MEGA_OFFSET + 64'h5000, 12, 0, 0, 1, 1);
     dvl_attr_steps::region(env, 1, GIGA_PA + GIGA_OFFSET + 64'h9000, 12, 0, 1, 0, 1);
+    dvl_attr_steps::region(env, 2, spaces[1].fold_pa + 64'h3000, 12, 0, 0, 1, 1);
 
     gen = new(env.cfg);
     gen.segment_pct = 15;
@@ -297,6 +311,7 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     super.promise(coverage, env);
     coverage.add("xlate.fold", folds);
     coverage.add("xlate.remap", remaps);
+    coverage.add("xlate.asid_reuse", asid_reuses);
     coverage.promise("walk.leaf_4k");
     coverage.promise("walk.leaf_2m");
     coverage.promise("walk.leaf_1g");
@@ -307,6 +322,7 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
       coverage.promise("xlate.fold");
       coverage.promise("issue.action_in_flight");
     end
+    if (op_count >= 3 * switch_every) coverage.promise("xlate.asid_reuse");
     if (op_count >= switch_every) begin
       coverage.promise("issue.asid_change");
       coverage.promise("issue.mode_change");
