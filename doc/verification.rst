@@ -106,6 +106,11 @@ build's ``us_load`` (seed 2) and ``tlb_pages`` (seed 10) reported exactly the
 6 and 4 planted reads, and with every fifth write address moved up a line,
 ``us_store`` (seed 4) reported all 26, each with a clean scoreboard.
 
+The translation checks were also shown to fail in a copy of ``random_xlate``
+that left out the fence after each moved page. In the edge build, seed 312
+gave 71 scoreboard and 20 address errors and seed 313 gave 3 scoreboard
+errors.
+
 A walk requested in the cycle a fence is accepted counts as outstanding at the
 fence. Attribute table writes are not tracked as TLB flushes, because the
 attributes of a line are checked against the table as it stands. The monitor
