@@ -106,10 +106,12 @@ build's ``us_load`` (seed 2) and ``tlb_pages`` (seed 10) reported exactly the
 6 and 4 planted reads, and with every fifth write address moved up a line,
 ``us_store`` (seed 4) reported all 26, each with a clean scoreboard.
 
-The translation checks were also shown to fail in a copy of ``random_xlate``
-that left out the fence after each moved page. In the edge build, seed 312
-gave 71 scoreboard and 20 address errors and seed 313 gave 3 scoreboard
-errors.
+The translation checks were also shown to fail in copies of ``random_xlate``
+with a planted fault. With the fence after each moved page left out, seed
+312 of the edge build gave 71 scoreboard and 20 address errors and seed 313
+gave 3 scoreboard errors. With the folded superpage pointed at the frames of
+another set, seeds 312 and 313 gave 95 and 99 scoreboard errors and 40 and
+130 address errors.
 
 A walk requested in the cycle a fence is accepted counts as outstanding at the
 fence. Attribute table writes are not tracked as TLB flushes, because the
