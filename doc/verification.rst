@@ -327,15 +327,15 @@ reported but do not fail the target.
        ops take several minutes
    * - ``random_xlate``
      - generated ops of every class in four sets of page tables (three
-       Sv39, one Sv48), the last of which reuses the ASID of the second, over
-       4 KB pages, pages whose walk gets an
-       access fault, 2 MB, 1 GB and (Sv48) 512 GB superpages, and a window
-       whose 4 KB pages are folded into a 2 MB superpage of the same frames
-       and split again while ops are in flight. A no-store or no-load page
-       makes the 2 MB superpage of one space, the 1 GB superpage and the
-       folded superpage of another space non-uniform over the attribute
-       table. ASID and mode switches, and pages moved to fresh
-       frames, are followed by fences of every form (see `Random runs`_)
+       Sv39, one Sv48), the last of which reuses the ASID of the second,
+       over 4 KB pages, pages whose walk gets an access fault, 2 MB, 1 GB
+       and (Sv48) 512 GB superpages, and a window whose 4 KB pages are
+       folded into a 2 MB superpage of the same frames and split again
+       while ops are in flight. A no-store or no-load page makes the 2 MB
+       superpage of one set, the 1 GB superpage and the folded superpage of
+       another set non-uniform over the attribute table. ASID and mode
+       switches, and pages moved to fresh frames, are followed by fences of
+       every form (see `Random runs`_)
    * - ``stale_xlate``
      - a page is moved to a frame holding the same bytes while the TLB
        still holds its old translation. Loads before the fence may read the
@@ -451,24 +451,25 @@ backpressure of the base test), and the issue logic flushes at random about
 once every 250 cycles, a quarter of the flushes followed by SFENCE.VMA.
 
 ``random_xlate`` draws its ops with the same generator from six windows of
-16 or 24 pages, the 4 KB window three times as often as each of the others
-(4 KB pages, pages 0 to 7 of whose window fail their level-0 PTE read, the
-2 MB, 1 GB and 512 GB superpages, and the window that is folded and split).
-The 512 GB window is drawn only in the Sv48 set, and the 1 GB superpage
-is global and maps the same frames in every set. Every 100 ops (50 in runs
-of fewer than 1,000 ops) the issue logic switches to another set while
-``idle`` is high, first to the Sv48 set, then to the second and then to the
-fourth, which takes over the second set's ASID. A mode switch, and a switch
-to a set whose ASID another set used last, is followed by a fence by the new
-ASID or, in a quarter of them, a global one. Any other switch is followed by
-no fence, a fence by address, by the old or new ASID, or by both, in turn. Every 45 ops the fold window is folded or
-split in every space at once, at its turn among the ops and with older ops
-in flight, which is allowed because every page keeps its frame and
-permissions, so either translation gives the same result. Every 60 ops a
-4 KB page of the current space moves to a fresh frame once every older op
-has completed, and a fence by address, by address and ASID, by ASID or a
-global one, in turn, follows before any younger op. The random flushes and
-their fences are those of ``random_mix``.
+16 or 24 pages: 4 KB pages, 4 KB pages of which pages 0 to 7 fail their
+level-0 PTE read, the 2 MB, 1 GB and 512 GB superpages, and the window that
+is folded and split. The first is drawn three times as often as each of the
+others. The 512 GB window is drawn only in the Sv48 set, and the 1 GB
+superpage is global and maps the same frames in every set. Every 100 ops (50
+in runs of fewer than 1,000 ops) the issue logic switches to another set
+while ``idle`` is high, first to the Sv48 set, then to the second and then
+to the fourth, which takes over the second set's ASID. A mode switch, and a
+switch to a set whose ASID another set used last, is followed by a fence by
+the new ASID or, in a quarter of them, a global one. Any other switch is
+followed by no fence, a fence by address, by the old or new ASID, or by
+both, in turn. Every 45 ops the fold window is folded or split in every set
+at once, at its turn among the ops and with older ops in flight, which is
+allowed because every page keeps its frame and permissions, so either
+translation gives the same result. Every 60 ops a 4 KB page of the current
+set moves to a fresh frame once every older op has completed, and a fence by
+address, by address and ASID, by ASID or a global one, in turn, follows
+before any younger op. The random flushes and their fences are those of
+``random_mix``.
 
 Each run ends with a coverage summary of ``COVER`` lines, one for each group
 below, and fails with ``COVER MISSING`` for every kind it promises that
@@ -814,7 +815,8 @@ with its reason there.
 The address monitor's path for translations the TLB may still hold is taken
 by ``stale_xlate`` only (``stale_reads`` was 91 in the server build, seed
 301, and 88 in the edge build, seed 302). ``random_xlate`` moves pages too,
-but fences each one before any younger op, so its count stays at 0.
+but fences each one before any younger op, and its count was 0 in each of
+its 27 runs so far.
 
 Only ``random_xlate`` makes walker access faults, superpage leaves, Sv48
 walks and ASID changes at random. The other random tests map 4 KB Sv39 pages
