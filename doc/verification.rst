@@ -335,7 +335,8 @@ reported but do not fail the target.
        superpage of one set, the 1 GB superpage and the folded superpage of
        another set non-uniform over the attribute table. ASID and mode
        switches, and pages moved to fresh frames, are followed by fences of
-       every form (see `Random runs`_)
+       every form, and read-only pages move to a copy of their frame while
+       ops are in flight (see `Random runs`_)
    * - ``stale_xlate``
      - a page is moved to a frame holding the same bytes while the TLB
        still holds its old translation. Loads before the fence may read the
@@ -450,25 +451,31 @@ IDs and holds back R beats, B responses and every ready signal (the mild
 backpressure of the base test), and the issue logic flushes at random about
 once every 250 cycles, a quarter of the flushes followed by SFENCE.VMA.
 
-``random_xlate`` draws its ops with the same generator from six windows of
+``random_xlate`` draws its ops with the same generator from seven windows of
 16 or 24 pages: 4 KB pages, 4 KB pages of which pages 0 to 7 fail their
-level-0 PTE read, the 2 MB, 1 GB and 512 GB superpages, and the window that
-is folded and split. The first is drawn three times as often as each of the
-others. The 512 GB window is drawn only in the Sv48 set, and the 1 GB
-superpage is global and maps the same frames in every set. Every 100 ops (50
-in runs of fewer than 1,000 ops) the issue logic switches to another set
-while ``idle`` is high, first to the Sv48 set, then to the second and then
-to the fourth, which takes over the second set's ASID. A mode switch, and a
-switch to a set whose ASID another set used last, is followed by a fence by
-the new ASID or, in a quarter of them, a global one. Any other switch is
-followed by no fence, a fence by address, by the old or new ASID, or by
-both, in turn. Every 45 ops the fold window is folded or split in every set
-at once, at its turn among the ops and with older ops in flight, which is
-allowed because every page keeps its frame and permissions, so either
-translation gives the same result. Every 60 ops a 4 KB page of the current
-set moves to a fresh frame once every older op has completed, and a fence by
-address, by address and ASID, by ASID or a global one, in turn, follows
-before any younger op. The random flushes and their fences are those of
+level-0 PTE read, read-only 4 KB pages, the 2 MB, 1 GB and 512 GB
+superpages, and the window that is folded and split. The first is drawn
+three times as often as each of the others. The 512 GB window is drawn only
+in the Sv48 set, and the 1 GB superpage is global and maps the same frames
+in every set. Every 100 ops (50 in runs of fewer than 1,000 ops) the issue
+logic switches to another set while ``idle`` is high, first to the Sv48 set,
+then to the second and then to the fourth, which takes over the second set's
+ASID. A mode switch, and a switch to a set whose ASID another set used last,
+is followed by a fence by the new ASID or, in a quarter of them, a global
+one. Any other switch is followed by no fence, a fence by address, by the
+old or new ASID, or by both, in turn. Every 45 ops the fold window is folded
+or split in every set at once, at its turn among the ops and with older ops
+in flight, which is allowed because every page keeps its frame and
+permissions, so either translation gives the same result. Every 60 ops a 4
+KB page of the current set moves to a fresh frame once every older op has
+completed, and a fence by address, by address and ASID, by ASID or a global
+one, in turn, follows before any younger op. Halfway between two such moves
+a read-only page of the current set moves to a fresh frame that holds a copy
+of its bytes, at its turn among the ops, so loads may use either frame until
+the fence that follows ten ops later (by address, by address and the set's
+ASID, by that ASID or global, in turn). Once every older op has completed
+after that fence the old frame gets new bytes, so a load that still used it
+would read wrong data. The random flushes and their fences are those of
 ``random_mix``.
 
 Each run ends with a coverage summary of ``COVER`` lines, one for each group
@@ -513,8 +520,9 @@ never occurred.
      - walker answers by leaf size (``leaf_4k`` to ``leaf_512g``), page
        faults and access faults, and walks requested in Sv48
    * - ``xlate``
-     - folds and splits, moved pages and ASIDs taken over by other tables in
-       ``random_xlate``
+     - folds and splits, moved pages, copied read-only pages and ASIDs
+       taken over by other tables in ``random_xlate``, and the address
+       monitor's ``stale_reads``
    * - ``ni``
      - accesses to non-idempotent regions
 
@@ -545,7 +553,8 @@ fault and load and store access faults. With 45 ops or more it promises a
 fold and an action applied with ops in flight, with one switch period or
 more an ASID change, a mode change, Sv48 walks and a 512 GB leaf, with three
 an ASID taken over by other tables (``xlate.asid_reuse``), and with 240 ops
-or more a moved page and a fence of each of the four forms.
+or more a moved page, a copied read-only page and a fence of each of the
+four forms.
 
 The random tests allow 500 cycles an op where that is more than the default
 run limit of 400,000 cycles, because 2,000 ops of the server build need
@@ -813,10 +822,10 @@ The runs listed in ``dv/tests/known_issues.txt`` fail on the design, each
 with its reason there.
 
 The address monitor's path for translations the TLB may still hold is taken
-by ``stale_xlate`` only (``stale_reads`` was 91 in the server build, seed
-301, and 88 in the edge build, seed 302). ``random_xlate`` moves pages too,
-but fences each one before any younger op, and its count was 0 in each of
-its 27 runs so far.
+by ``stale_xlate`` (``stale_reads`` was 91 in the server build, seed 301,
+and 88 in the edge build, seed 302), and by the read-only copies of
+``random_xlate`` in some runs (9 in server seed 311, 4 and 0 in edge seeds
+312 and 313, and 2 in ``x_small`` seed 314).
 
 Only ``random_xlate`` makes walker access faults, superpage leaves, Sv48
 walks and ASID changes at random. The other random tests map 4 KB Sv39 pages
@@ -824,12 +833,13 @@ under one ASID and place their AXI errors on data lines only. A fence may be
 presented only once every older op has completed, so the random fences meet
 squashed ops, next-page walks and reads still draining, never an op that can
 still complete. Page tables change while such an op is in flight only in
-the folds and splits of ``random_xlate``, which keep every page on its
-frame. No test moves a page to another frame while an op that uses it can
-still complete, because the reference model translates at dispatch and
-cannot tell which translation the op will take. The random masks keep 70% of
-the elements active, except in ``random_dense``, and a 2,000-op run traps
-often but trims only 3 to 10 fault-only-first loads.
+``random_xlate``, in folds and splits, which keep every page on its frame,
+and in moves of read-only pages to a copy of their frame. No test moves a
+writable page, or a page to a frame with other bytes, while an op that uses
+it can still complete, because the reference model translates at dispatch
+and cannot tell which translation the op will take. The random masks keep
+70% of the elements active, except in ``random_dense``, and a 2,000-op run
+traps often but trims only 3 to 10 fault-only-first loads.
 
 Line coverage, the cover points of the test plan and the formal proofs are
 not measured yet.

@@ -26,10 +26,17 @@ class dvl_xlate_space;
   bit folded;
 endclass
 
-// page-table changes of random_xlate, made in both memory images
+typedef enum int {
+  XLATE_FOLD,
+  XLATE_REMAP,
+  XLATE_COPY,
+  XLATE_SCRAMBLE
+} dvl_xlate_change_e;
+
+// page-table and frame changes of random_xlate, made in both memory images
 class dvl_xlate_change extends dvl_action;
   dvl_test_random_xlate test;
-  bit fold;
+  dvl_xlate_change_e kind;
   int space;
   u64_t va;
   u64_t pa;
@@ -42,10 +49,12 @@ endclass
 // random ops over 4 KB pages, 2 MB, 1 GB and (sv48) 512 GB superpages and pages whose walk fails, in
 // four table sets (three sv39, one sv48) switched while idle, the last of which reuses the asid of the
 // second. Superpages are folded from and split back into 4 KB pages of the same frames while ops are
-// in flight, and pages are remapped to fresh frames ahead of a fence of every form
+// in flight, and pages are remapped to fresh frames ahead of a fence of every form. Read-only pages
+// move to a copy of their frame while ops are in flight, and a fence comes ten ops later
 class dvl_test_random_xlate extends dvl_test_random_mix;
   localparam u64_t PAGES_VA = 64'h0000_0012_3400_0000;
   localparam u64_t WALK_VA = 64'h0000_0012_8000_0000;
+  localparam u64_t READ_VA = 64'h0000_0012_a000_0000;
   localparam u64_t MEGA_VA = 64'h0000_0014_0000_0000;
   localparam u64_t GIGA_VA = 64'h0000_0015_0000_0000;
   localparam u64_t FOLD_VA = 64'h0000_0016_0000_0000;
@@ -58,6 +67,8 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
   localparam int WINDOW_PAGES = 16;
   localparam int WALK_FAULT_PAGES = 8;
   localparam bit [7:0] FLAGS_GLOBAL = 8'he7;
+  localparam bit [7:0] FLAGS_READ = 8'h43;
+  localparam int COPY_LAG = 10;
 
   // weights of the windows an op is drawn from, and program steps every so many ops
   int weight_pages = 3;
@@ -66,6 +77,7 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
   int weight_giga = 1;
   int weight_fold = 1;
   int weight_tera = 1;
+  int weight_read = 1;
   int switch_every = 100;
   int fold_every = 45;
   int remap_every = 60;
@@ -77,6 +89,11 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
   u64_t next_fresh = 64'h0700_0000;
   int folds;
   int remaps;
+  int copies;
+  u64_t read_frame[4][WINDOW_PAGES];
+  u64_t copy_va;
+  int copy_space;
+  u64_t scramble_frame[$];
 
   function void add_windows(u64_t va, int weight, int pages);
     repeat (weight) gen.add_window(va, va + (u64_t'(pages) << 12));
@@ -90,6 +107,7 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     add_windows(MEGA_VA + MEGA_OFFSET, weight_mega, WINDOW_PAGES);
     add_windows(GIGA_VA + GIGA_OFFSET, weight_giga, WINDOW_PAGES);
     add_windows(FOLD_VA, weight_fold, WINDOW_PAGES);
+    add_windows(READ_VA, weight_read, WINDOW_PAGES);
     if (spaces[current].mode == 4'd9) add_windows(TERA_VA + TERA_OFFSET, weight_tera, WINDOW_PAGES);
   endfunction
 
@@ -114,6 +132,11 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     pte_pa = space.pt.pte_pa(WALK_VA, 0);
     for (u64_t beat = 0; beat < 8 * WALK_FAULT_PAGES; beat += u64_t'(env.cfg.beat_bytes()))
       env.errs.resp[pte_pa+beat] = env.rng.chance(50) ? 2'b10 : 2'b11;
+
+    for (int p = 0; p < WINDOW_PAGES; p++) begin
+      read_frame[index][p] = 64'h0680_0000 + (u64_t'(index * WINDOW_PAGES + p) << 12);
+      space.pt.map(READ_VA + (u64_t'(p) << 12), read_frame[index][p], 0, FLAGS_READ);
+    end
 
     space.pt.map(MEGA_VA, 64'h0a00_0000 + (u64_t'(index) << 21), 1, FLAGS_RW);
     space.pt.map(GIGA_VA, GIGA_PA, 2, FLAGS_GLOBAL);
@@ -195,7 +218,7 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     dvl_op_item item;
     change = new();
     change.test = this;
-    change.fold = 1;
+    change.kind = XLATE_FOLD;
     change.anytime = 1;
     item = new();
     item.kind = ITEM_ACTION;
@@ -210,6 +233,7 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     dvl_op_item item;
     change = new();
     change.test = this;
+    change.kind = XLATE_REMAP;
     change.space = current;
     change.va = PAGES_VA + (u64_t'(env.rng.range(0, PAGES - 1)) << 12);
     change.pa = next_fresh;
@@ -227,14 +251,76 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     endcase
   endfunction
 
+  // a read-only page moves to a copy of its frame with ops in flight, so loads may use either until
+  // the fence, which names the set's asid in case a switch comes between; the old frame then changes
+  function void add_copy(dvl_env env, bit fence, int serial);
+    dvl_xlate_change change;
+    dvl_op_item item;
+    int page;
+    change = new();
+    change.test = this;
+    change.space = current;
+    if (!fence) begin
+      page = env.rng.range(0, WINDOW_PAGES - 1);
+      change.kind = XLATE_COPY;
+      change.va = READ_VA + (u64_t'(page) << 12);
+      change.pa = next_fresh;
+      change.anytime = 1;
+      next_fresh += 64'h1000;
+      copy_va = change.va;
+      copy_space = current;
+    end else begin
+      case (serial % 4)
+        0: add_sfence(env, 1, copy_va + u64_t'(env.rng.range(0, 4095)), 0);
+        1: add_sfence(env, 3, copy_va, spaces[copy_space].asid);
+        2: add_sfence(env, 2, 0, spaces[copy_space].asid);
+        default: add_sfence(env, 0, 0, 0);
+      endcase
+      change.kind = XLATE_SCRAMBLE;
+      change.space = copy_space;
+      change.va = copy_va;
+      change.busy_ok = 1;
+    end
+    item = new();
+    item.kind = ITEM_ACTION;
+    item.action = change;
+    env.add(item);
+  endfunction
+
   function void mirror_all(dvl_env env);
     foreach (spaces[n]) if (spaces[n].pt.mems.size() == 1) spaces[n].pt.mirror(env.model_mem);
   endfunction
 
   function void change(dvl_env env, dvl_xlate_change step);
     dvl_xlate_space space;
+    int page;
+    u64_t old;
+    bit [7:0] value;
     mirror_all(env);
-    if (step.fold) begin
+    page = int'((step.va - READ_VA) >> 12);
+    if (step.kind == XLATE_COPY) begin
+      copies++;
+      old = read_frame[step.space][page];
+      for (int b = 0; b < 4096; b++) begin
+        value = env.dut_mem.rd8(old + u64_t'(b));
+        env.dut_mem.wr8(step.pa + u64_t'(b), value);
+        env.model_mem.wr8(step.pa + u64_t'(b), value);
+      end
+      spaces[step.space].pt.map(step.va, step.pa, 0, FLAGS_READ);
+      scramble_frame.push_back(old);
+      read_frame[step.space][page] = step.pa;
+      return;
+    end
+    if (step.kind == XLATE_SCRAMBLE) begin
+      old = scramble_frame.pop_front();
+      for (int b = 0; b < 4096; b++) begin
+        value = env.rng.byte8();
+        env.dut_mem.wr8(old + u64_t'(b), value);
+        env.model_mem.wr8(old + u64_t'(b), value);
+      end
+      return;
+    end
+    if (step.kind == XLATE_FOLD) begin
       folds++;
       foreach (spaces[n]) begin
         space = spaces[n];
@@ -294,6 +380,8 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
       if (i % switch_every == switch_every - 1) add_switch(env, i / switch_every);
       if (i % fold_every == fold_every - 1) add_fold(env);
       if (i % remap_every == remap_every - 1) add_remap(env, i / remap_every);
+      if (i % remap_every == remap_every / 2) add_copy(env, 0, i / remap_every);
+      if (i % remap_every == remap_every / 2 + COPY_LAG) add_copy(env, 1, i / remap_every);
       kind = dvl_op_kind_e'(env.rng.range(0, 7));
       op = null;
       for (int attempt = 0; attempt < 20 && op == null; attempt++) op = gen.gen(kind, env.rng.chance(40));
@@ -311,6 +399,8 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     super.promise(coverage, env);
     coverage.add("xlate.fold", folds);
     coverage.add("xlate.remap", remaps);
+    coverage.add("xlate.copy", copies);
+    coverage.add("xlate.stale_read", env.addr.stale_reads);
     coverage.add("xlate.asid_reuse", asid_reuses);
     coverage.promise("walk.leaf_4k");
     coverage.promise("walk.leaf_2m");
@@ -331,6 +421,7 @@ class dvl_test_random_xlate extends dvl_test_random_mix;
     end
     if (op_count >= 4 * remap_every) begin
       coverage.promise("xlate.remap");
+      coverage.promise("xlate.copy");
       coverage.promise("issue.sfence_global");
       coverage.promise("issue.sfence_addr");
       coverage.promise("issue.sfence_asid");
