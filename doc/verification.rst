@@ -107,11 +107,10 @@ build's ``us_load`` (seed 2) and ``tlb_pages`` (seed 10) reported exactly the
 ``us_store`` (seed 4) reported all 26, each with a clean scoreboard.
 
 The translation checks were also shown to fail in copies of ``random_xlate``
-with a planted fault. With the fence after each moved page left out, seed
-312 of the edge build gave 71 scoreboard and 20 address errors and seed 313
-gave 3 scoreboard errors. With the folded superpage pointed at the frames of
-another set, seeds 312 and 313 gave 95 and 99 scoreboard errors and 40 and
-130 address errors.
+with a planted fault. With the fence after each moved page left out, seeds
+312 and 313 of the edge build gave 14 and 15 scoreboard errors and 34 and 13
+address errors. With the folded superpage pointed at the frames of another
+set, they gave 58 and 86 scoreboard errors and 36 and 68 address errors.
 
 A walk requested in the cycle a fence is accepted counts as outstanding at the
 fence. Attribute table writes are not tracked as TLB flushes, because the
