@@ -111,6 +111,10 @@ with a planted fault. With the fence after each moved page left out, seeds
 312 and 313 of the edge build gave 14 and 15 scoreboard errors and 34 and 13
 address errors. With the folded superpage pointed at the frames of another
 set, they gave 58 and 86 scoreboard errors and 36 and 68 address errors.
+With the fence after each copied read-only page left out, seed 313 gave 2
+scoreboard errors but seed 312 passed, because a stale copy is seen only
+when the TLB still holds it after the old frame has changed, so that check
+is weak.
 
 A walk requested in the cycle a fence is accepted counts as outstanding at the
 fence. Attribute table writes are not tracked as TLB flushes, because the
