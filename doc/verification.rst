@@ -818,6 +818,294 @@ each with its reason in the table.
 CI runs the rows of all seven units. The equivalence proofs are not rerun
 there.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, prints one
+PASS or FAIL line per proof with its mode and depth, and fails if a proof fails
+or does not finish within its time limit. Each harness instantiates one module
+at small sizes, drives its inputs freely under assumptions that encode the
+neighbours' rules of :doc:`interface` and :doc:`microarchitecture`, and states
+its properties as immediate assertions, because the Yosys flow takes no
+sequences. The invariants that k-induction needs to close a proof are asserted
+as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - module and sizes
+     - mode
+   * - ``dvl_skid``
+     - ``dvl_skid``, WIDTH = 8
+     - proved, k-induction depth 4
+   * - ``dvl_axi``
+     - ``dvl_axi`` with its five skid buffers, AXI_DATA_W = 64, NTRK = 4,
+       PA_W = 12
+     - proved, k-induction depth 6
+   * - ``dvl_trk_match``
+     - ``dvl_trk_match`` with ``dvl_trk_ni``, NTRK = 4, NRP = 8,
+       AXI_DATA_W = 64, PA_W = 12, AGE_W = 4
+     - proved, k-induction depth 6
+   * - ``dvl_trk_ni``
+     - ``dvl_trk_ni``, AXI_DATA_W = 128
+     - proved, k-induction depth 4
+   * - ``dvl_trk_head``
+     - ``dvl_trk_head``, NRP = 8, AXI_DATA_W = 128, with the slot ring, the
+       line buffer state and both RAMs modelled by the harness
+     - proved, k-induction depth 8
+   * - ``dvl_opq``
+     - ``dvl_opq``, LQ_DEPTH = SQ_DEPTH = 2, AGE_W = 4, SIG_W = 4,
+       VLEN = 128
+     - proved, k-induction depth 6
+
+Each property also runs in every simulation as concurrent SVA in the bound
+checker named in the table. The skid buffer checker ``dvl_skid_checker`` is
+kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - proof
+     - kind
+     - SVA twin
+   * - every accepted entry leaves once and in order, and the output holds
+       valid and payload until it is taken
+     - ``dvl_skid``, ``dvl_axi``
+     - nothing lost, ordering
+     - ``dvl_skid_checker``: ``skid_in_order``, ``skid_out_held``,
+       ``skid_no_overflow``, ``skid_stable``
+   * - a sender waits at most one cycle after the sink takes an entry
+     - ``dvl_skid``
+     - progress
+     - ``dvl_skid_checker``: ``skid_ready_after_take``
+   * - every accepted read or write request leaves as exactly one AR or AW
+       beat, in order, with the fields of the interface's AXI behaviour
+       section
+     - ``dvl_axi``
+     - nothing lost, ordering
+     - ``dvl_axi_checker``: ``ar_in_order``, ``aw_in_order``
+   * - every W beat follows its accepted AW, and WLAST ends the burst on beat
+       AWLEN
+     - ``dvl_axi``
+     - ordering
+     - ``dvl_axi_checker``: ``w_burst_len``
+   * - ``idle`` is high only when no request, beat or response is held
+     - ``dvl_axi``
+     - nothing lost
+     - ``dvl_axi_checker``: ``idle_empty``
+   * - no two valid trackers hold one line, and a tracker is taken only when
+       free
+     - ``dvl_trk_match``
+     - ownership
+     - ``dvl_trk_match_checker``: ``one_tracker_per_line``,
+       ``alloc_free_tracker``
+   * - an AR is issued only for a valid tracker with no read in flight, and a
+       tracker stays valid while its read is in flight
+     - ``dvl_trk_match``
+     - ownership
+     - ``dvl_trk_match_checker``: ``read_id_free``, ``pending_valid``
+   * - the element reads of a non-idempotent slot go out one at a time, in
+       map order, with the slot's line and element size
+     - ``dvl_trk_ni``
+     - ordering
+     - ``dvl_trk_checker``: ``one_single``, ``dvl_trk_match_checker``:
+       ``ni_read_order``
+   * - a non-idempotent slot stops at its first error response or after its
+       last element, and every beat has then arrived
+     - ``dvl_trk_ni``
+     - ordering, nothing lost
+     - ``dvl_trk_match_checker``: ``ni_stop_rule``
+   * - no line buffer beat is written after it has arrived
+     - ``dvl_trk_ni``
+     - ordering
+     - ``dvl_trk_checker``: ``beat_final_on_arrival``
+   * - every write-back item belongs to the oldest slot, which is filled, and
+       carries that slot's fill kind, cause and payload
+     - ``dvl_trk_head``
+     - ordering
+     - ``dvl_trk_checker``: ``wb_from_head``, ``wb_slot``
+   * - a live slot gives each of its beats once, lowest first, after the beat
+       has arrived, from its own buffer word and with that beat's error, and
+       its last item is marked
+     - ``dvl_trk_head``
+     - nothing lost, ordering
+     - ``dvl_trk_checker``: ``wb_beat_order``, ``wb_last``, ``wb_not_live``
+   * - while the oldest slot is filled, its beats have all arrived and
+       ``wb_ready`` is high, no more than three cycles pass without a
+       write-back item
+     - ``dvl_trk_head``
+     - progress
+     - ``dvl_trk_checker``: ``wb_progress``
+   * - queued ops are contiguous from the head and in age order, and the
+       tail is the first free entry
+     - ``dvl_opq``
+     - ordering, nothing lost
+     - ``dvl_opq_checker``: ``a_lq_contiguous``, ``a_lq_order``,
+       ``a_sq_contiguous``, ``a_sq_order``, ``a_lq_tail``, ``a_sq_tail``
+   * - a flush leaves no younger op queued
+     - ``dvl_opq``
+     - ordering
+     - ``dvl_opq_checker``: ``a_lq_flushed``, ``a_sq_flushed``
+   * - pass 1 runs once per store and in queue order, and pass 2 runs once,
+       for the oldest store, after its pass 1
+     - ``dvl_opq``
+     - ordering
+     - ``dvl_opq_checker``: ``a_p1_in_order``, ``a_pass1_fresh``,
+       ``a_done_started``, ``a_st_op_entry``, ``a_p2_head_only``,
+       ``a_pass2_head``, ``a_p2_after_p1``, ``a_pass2_fresh``
+   * - a load starts only once every older store has finished pass 1
+     - ``dvl_opq``
+     - ordering
+     - ``dvl_opq_checker``: ``a_start_after_pass1``
+
+Every harness resets the module in its first cycle and leaves reset free after
+that. The AXI harness assumes that the privilege input changes only while
+``idle`` is high. The tracker harness assumes that the memory returns beats only
+for reads in flight, a line read with BEATS beats and an element read with one.
+The sequencer harness starts the sequencer only while it is idle, answers only
+the read in flight, and gives each request at least one element, with run
+entries at distinct offsets in non-decreasing beat order, as the generator
+builds them (see :doc:`microarchitecture`, non-idempotent requests).
+The head harness allocates slots into free ring entries with at least one beat
+each, fills an allocated slot once, and keeps a line buffer's arrived beats and
+their errors fixed until the buffer is taken again, which happens only while no
+filled live slot names it. Its RAM models return the address they were read at,
+so every output names the slot and the buffer word it came from. The queue
+harness numbers micro-ops in program order and keeps every queued age and the
+last commit age within half the age space. Its flushes and commits name issued
+ages no older than the last commit, and after a flush dispatch may go on from
+the next age. Pass-1 results name a store whose pass 1 is running, and a store
+completes only as the oldest store after its pass 2 has started.
+
+Each proof was shown to fail, with a counterexample trace, on one-line faults
+applied to a copy of its module.
+
+The head proof takes an arrived beat as final, which the sequencer proof shows
+for non-idempotent slots. That proof needs the generator's beat order: a bounded
+model check of the sequencer alone, run outside ``make formal`` without that
+assumption, writes a beat after its arrival when an element map returns to an
+earlier beat (offsets 50, 16 and 48 with 16-byte beats).
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of ``rtl/`` with
+Verilator's own coverage and checks the cover points of the random tests. It
+builds the server, edge, ``x_small`` and ``x_wide`` testbenches again in
+``build/coverage`` with ``--coverage-line`` and the configuration file
+``dv/coverage/coverage.vlt``, which switches coverage off in the testbench and
+the checkers, so only the files of ``rtl/`` carry points. Each run of
+``dv/coverage/runs.txt`` writes its own data file, and ``verilator_coverage``
+merges the files of the runs that passed into ``build/coverage/merged.dat``.
+The same tool writes ``merged.info`` for lcov tools and an annotated copy of
+each source file in ``build/coverage/annotated``.
+
+Verilator places a point on every statement block and on each arm of every
+``if``, ``case`` and conditional operator. A line is a source line that holds
+a point, and it is covered when one of its points was reached. A branch is an
+``if``, ``else if`` or ``else`` arm, an arm of a conditional operator or a case
+item. The counts of one source position are added over every instance and
+every build, so a point is reached when any instance in any build reached it.
+Continuous assignments without a conditional operator and module instances
+hold no point, which is why ``dvl_top`` has none.
+
+The runs are lines of ``dv/tests/regress.txt`` and ``dv/tests/perf.txt`` with
+their seeds: the 2,000-op ``random_faults``, ``random_dense`` and
+``random_mix`` runs of the edge build, its directed tests, and 38 of the
+shorter directed runs of the server build. The server's random runs and its
+longer directed runs (such as ``seg_boundary``, ``fault_stride`` and
+``seg_straddle_second``) are left out to save time. The short ``us_load``,
+``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs of the CI
+extremes with one lane (``x_small`` with a 64-bit port, ``x_wide`` with a
+512-bit port and two addresses a cycle) reach code that depends on those
+sizes.
+
+The target fails when
+
+* the lines or the branches reached are below 90% of those in ``rtl/``, after
+  the exclusions,
+* a build or a run fails, a run leaves no data file, or a data file or a
+  ``COVER`` line cannot be parsed,
+* an exclusion removes no point, or
+* a cover point of ``dv/coverage/cover_points.txt`` is counted in no run.
+
+It writes the figures of each unit, the ten files with the most lines missed,
+the exclusions, the failed runs and the count of each cover point to
+``build/coverage/report.txt``. ``build/coverage/tally.txt`` holds three checks
+(lines, branches and cover points) and a failure for each run that failed,
+and ``.ci/run`` adds them to its totals.
+
+``dv/coverage/exclusions.txt`` takes one exclusion a line: an RTL file, a line,
+a line range or a pattern on the source text, and the reason. Code is
+excluded only where no input can reach it in any build, never because no run
+reaches it. It holds one exclusion, the default arm of the element-read state
+machine in ``dvl_trk_ni``, whose state register is reset and only ever written
+with its five state codes.
+
+``dv/coverage/cover_points.txt`` lists the kinds of the ``COVER`` groups under
+`Random runs`_ that the runs must reach, as group and kind: every class as a
+load and as a store (fault-only-first as a load only), every segment field count and whole-register count,
+every EEW of each form, the eight policies, the start points, each completion
+status and trap cause, the three kinds of mask, the AXI errors on reads and
+writes with reordered, interleaved and held responses, random and trap
+flushes, SFENCE.VMA, attribute table writes, squashed ops and non-idempotent
+accesses. A point is reached when the counts of all runs add up to at least one.
+
+``make coverage`` gives these figures over 93 runs of the four builds, with the
+one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 123 cover
+points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines reached
+     - branches reached
+   * - ``dvl_opq``
+     - 246 of 246 (100%)
+     - 144 of 144 (100%)
+   * - ``dvl_agen*``
+     - 768 of 768 (100%)
+     - 409 of 409 (100%)
+   * - ``dvl_tlb*``
+     - 803 of 807 (99.5%)
+     - 244 of 248 (98.4%)
+   * - ``dvl_trk*``
+     - 335 of 335 (100%)
+     - 136 of 137 (99.3%)
+   * - ``dvl_ldal*``
+     - 370 of 370 (100%)
+     - 260 of 260 (100%)
+   * - ``dvl_stb*``
+     - 377 of 383 (98.4%)
+     - 217 of 222 (97.7%)
+   * - ``dvl_axi``
+     - 34 of 34 (100%)
+     - 31 of 31 (100%)
+   * - shared (``dvl_ram_1r1w``, ``dvl_skid``, ``dvl_func.vh``)
+     - 54 of 54 (100%)
+     - 15 of 15 (100%)
+   * - total
+     - 2,987 of 2,997 (99.7%)
+     - 1,456 of 1,466 (99.3%)
+
+No run reaches these points, which are gaps of the tests:
+
+* in ``dvl_stb``, the completion of a store line that closes with a fault
+  fill (six lines), and the fault arms of the first element and address of a
+  faulting run in element form that has no valid entry,
+* in ``dvl_tlb``, a Bare-mode load of a non-idempotent region that parks until
+  its op may read device memory (three lines),
+* in ``dvl_tlb_array``, a superpage fill that moves the superpage victim (one
+  line and three branches), and
+* in ``dvl_trk_ni``, a cycle in ``ST_ISSUE`` without ``ar_ready``.
+
+Two full runs of ``make coverage`` at ``JOBS=3`` on a shared machine with a
+load average of 17 to 20 took 803 s and 1,287 s, each with about 1,570 s of
+processor time, most of it in the four instrumented builds.
+
 Not yet covered
 ---------------
 
@@ -843,6 +1131,3 @@ it can still complete, because the reference model translates at dispatch
 and cannot tell which translation the op will take. The random masks keep
 70% of the elements active, except in ``random_dense``, and a 2,000-op run
 traps often but trims only 3 to 10 fault-only-first loads.
-
-Line coverage, the cover points of the test plan and the formal proofs are
-not measured yet.
