@@ -80,7 +80,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make pnr` | layout of the x_small build unit by unit with the OpenROAD flow for ASAP7 at 400 MHz, routed timing at the slow and fast corners, and gate-level runs of the synthesized top (outside CI; needs `FLOW_HOME`, Icarus Verilog and several hours) |
 | `make cases` | rebuilds the bare-metal reference programs and reruns them on QEMU to rewrite their expectation files (outside CI; needs `gcc-riscv64-unknown-elf` and `qemu-system-misc`) |
 
-`.ci/run` runs `make lint`, `make elab`, `make test` and the mutant rows of the units named in the Makefile's `MUTANT_UNITS`.
+`.ci/run` runs `make lint`, `make elab`, `make test`, the mutant rows of the units named in the Makefile's `MUTANT_UNITS`, `make formal` and `make coverage`.
 
 ## Measured results
 
@@ -104,6 +104,9 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
+| random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
+| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.7% of lines, 99.3% of branches, 123 of 123 cover points, measured before the queue, aligner and generator splits | `make coverage` |
+| formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`) | every proof passes | 6 of 6 proved by k-induction | `make formal` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (288,312 cells, before `dvl_stb` was split into its join and line units) | `make pnr-gate-reset` |
@@ -125,10 +128,10 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 - The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. No top-level test has run on the synthesized netlist yet, because its Verilator build does not finish in the time a run here has.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
 - Among parked loads waiting for a free walk slot the lowest park entry leaves first, not the oldest, which can delay the write-back head. A request in T1 during a TLB fill is replayed once even on a hit.
-- `dvl_stb.v` is about 900 lines, beyond the 600-line guideline, and its segment path relies on a registered straddle mark that lags its run by a cycle, which the segment field passes always cover but no assertion checks.
-- No directed test holds a load in T2 while a store queue entry is freed and taken again; that case is reached only by the random runs.
-- The address monitor's path for translations the TLB may still hold after a page-table change has not been taken by any run.
-- Coverage and formal proofs are not set up yet.
+- The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
+- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head and the op queue's order. No proof covers agen, tlb, stb or ldal, the op queue proof leaves out the completion port, the range and signature checks and the divider, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
+- `dv/coverage/runs.txt` holds no server random run and no `random_xlate` run, so the cover points of the translation tests (`walk`, `xlate` and the fence forms) are not part of `make coverage`.
+- The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
 
 ## Reference programs
 
