@@ -18,7 +18,9 @@ Decoded op fields
 -----------------
 
 ``dvl_opq`` decodes each micro-op once. The decoded fields travel with the
-op to the other units.
+op to the other units. The load queue and its start gate are placed in
+``dvl_opq_lq``, the store queue with its pass selection and pass-1 record in
+``dvl_opq_sq``, and the completion arbiter in ``dvl_opq_cpl``.
 
 .. list-table::
    :header-rows: 1

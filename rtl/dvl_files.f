@@ -1,5 +1,8 @@
 +incdir+.
 dvl_ram_1r1w.v
+dvl_opq_lq.v
+dvl_opq_sq.v
+dvl_opq_cpl.v
 dvl_opq.v
 dvl_agen_gen.v
 dvl_agen_rows.v

@@ -1,0 +1,543 @@
+`include "dvl_defs.vh"
+
+module dvl_opq_sq #(
+    parameter VLEN = 1024,
+    parameter NLANES = 8,
+    parameter AXI_DATA_W = 512,
+    parameter NTRK = 64,
+    parameter LQ_DEPTH = 8,
+    parameter SQ_DEPTH = 8,
+    parameter WBQ_DEPTH = 8,
+    parameter NRP = 128,
+    parameter TLB_SETS = 16,
+    parameter TLB_WAYS = 4,
+    parameter TLB_SP = 8,
+    parameter NWALK = 2,
+    parameter NADDR = 4,
+    parameter NPARK = 8,
+    parameter PA_W = 48,
+    parameter AGE_W = 8,
+    parameter PREG_W = 6,
+    parameter SIG_W = 32
+) (
+    clk,
+    rst,
+
+    sq_push,
+    uop_commit,
+    s_uop_age,
+    s_uop_vstart,
+    s_uop_rs1,
+    s_uop_rs2,
+    s_uop_vd,
+    s_uop_vs2,
+    s_uop_v0,
+    dec_mode,
+    dec_nf,
+    dec_eew,
+    dec_ieew,
+    dec_emul,
+    dec_iemul,
+    dec_vm,
+    dec_evl,
+    dec_flat_end,
+    sq_full,
+
+    s_commit_valid,
+    s_commit_age,
+    s_flush_valid,
+    s_flush_age,
+
+    st_op_valid,
+    st_op_ready,
+    st_op_pass2,
+    st_op_sq,
+    st_op_limit,
+    st_op_age,
+    st_op_mode,
+    st_op_nf,
+    st_op_eew,
+    st_op_ieew,
+    st_op_emul,
+    st_op_iemul,
+    st_op_vm,
+    st_op_evl,
+    st_op_vstart,
+    st_op_base,
+    st_op_stride,
+    st_op_vs2,
+    st_op_v0,
+
+    p1_valid,
+    p1_sq,
+    p1_last,
+    p1_fault,
+    p1_cause,
+    p1_elem,
+    p1_tval,
+    p1_va_lo,
+    p1_va_hi,
+    p1_sig_idx,
+
+    sq_sig_valid,
+    sq_sig_age,
+    sq_sig,
+
+    sth_valid,
+    sth_age,
+    sth_sq,
+    sth_committed,
+    sth_mode,
+    sth_nf,
+    sth_eew,
+    sth_emul,
+    sth_vs3,
+
+    st_cpl_take,
+    sq_head_fault,
+    sq_head_cause,
+    sq_head_kseg,
+    sq_head_tval,
+
+    sq_valid_reg,
+    sq_p1_started_reg,
+    sq_p1_done_reg,
+    sq_p2_started_reg,
+    sq_fault_reg,
+    sq_kseg_ok_reg,
+    sq_any_reg,
+    sq_head_reg,
+    sq_age_reg,
+    sq_nf_reg,
+    sq_kelem_reg,
+    sq_kseg_reg,
+    sq_lo_reg,
+    sq_hi_reg,
+    p1_line,
+    p1_sq_reg,
+    p1_lo_reg,
+    p1_hi_reg,
+    sq_idle
+);
+
+  `include "dvl_params.vh"
+  `include "dvl_func.vh"
+
+  localparam FLAT_W = VL_W + 3;
+  localparam SQ_CNT_W = SQ_W + 1;
+  localparam DIV_CNT_W = $clog2(VL_W + 1);
+
+  input clk;
+  input rst;
+
+  // enqueue
+  input sq_push;
+  input uop_commit;
+  input [AGE_W-1:0] s_uop_age;
+  input [VL_W-1:0] s_uop_vstart;
+  input [63:0] s_uop_rs1;
+  input [63:0] s_uop_rs2;
+  input [PREG_W-1:0] s_uop_vd;
+  input [PREG_W-1:0] s_uop_vs2;
+  input [PREG_W-1:0] s_uop_v0;
+  input [`DVL_MODE_W-1:0] dec_mode;
+  input [2:0] dec_nf;
+  input [1:0] dec_eew;
+  input [1:0] dec_ieew;
+  input [1:0] dec_emul;
+  input [1:0] dec_iemul;
+  input dec_vm;
+  input [VL_W-1:0] dec_evl;
+  input [FLAT_W-1:0] dec_flat_end;
+  output sq_full;
+
+  // commit and flush
+  input s_commit_valid;
+  input [AGE_W-1:0] s_commit_age;
+  input s_flush_valid;
+  input [AGE_W-1:0] s_flush_age;
+
+  // store passes
+  output st_op_valid;
+  input st_op_ready;
+  output st_op_pass2;
+  output [SQ_W-1:0] st_op_sq;
+  output [VL_W-1:0] st_op_limit;
+  output [AGE_W-1:0] st_op_age;
+  output [`DVL_MODE_W-1:0] st_op_mode;
+  output [2:0] st_op_nf;
+  output [1:0] st_op_eew;
+  output [1:0] st_op_ieew;
+  output [1:0] st_op_emul;
+  output [1:0] st_op_iemul;
+  output st_op_vm;
+  output [VL_W-1:0] st_op_evl;
+  output [VL_W-1:0] st_op_vstart;
+  output [63:0] st_op_base;
+  output [63:0] st_op_stride;
+  output [PREG_W-1:0] st_op_vs2;
+  output [PREG_W-1:0] st_op_v0;
+
+  // pass-1 results
+  input p1_valid;
+  input [SQ_W-1:0] p1_sq;
+  input p1_last;
+  input p1_fault;
+  input [`DVL_CAUSE_W-1:0] p1_cause;
+  input [VL_W-1:0] p1_elem;
+  input [63:0] p1_tval;
+  input [63:0] p1_va_lo;
+  input [63:0] p1_va_hi;
+  input [SIG_IDX_W-1:0] p1_sig_idx;
+
+  // store signatures
+  output [SQ_DEPTH-1:0] sq_sig_valid;
+  output [SQ_DEPTH * AGE_W-1:0] sq_sig_age;
+  output [SQ_DEPTH * SIG_W-1:0] sq_sig;
+
+  // oldest store
+  output sth_valid;
+  output [AGE_W-1:0] sth_age;
+  output [SQ_W-1:0] sth_sq;
+  output sth_committed;
+  output [`DVL_MODE_W-1:0] sth_mode;
+  output [2:0] sth_nf;
+  output [1:0] sth_eew;
+  output [1:0] sth_emul;
+  output [PREG_W-1:0] sth_vs3;
+
+  // completion of the oldest store
+  input st_cpl_take;
+  output sq_head_fault;
+  output [`DVL_CAUSE_W-1:0] sq_head_cause;
+  output [VL_W-1:0] sq_head_kseg;
+  output [63:0] sq_head_tval;
+
+  // queue state
+  output [SQ_DEPTH-1:0] sq_valid_reg;
+  output [SQ_DEPTH-1:0] sq_p1_started_reg;
+  output [SQ_DEPTH-1:0] sq_p1_done_reg;
+  output [SQ_DEPTH-1:0] sq_p2_started_reg;
+  output [SQ_DEPTH-1:0] sq_fault_reg;
+  output [SQ_DEPTH-1:0] sq_kseg_ok_reg;
+  output [SQ_DEPTH-1:0] sq_any_reg;
+  output [SQ_W-1:0] sq_head_reg;
+  output [SQ_DEPTH * AGE_W-1:0] sq_age_reg;
+  output [SQ_DEPTH * 3-1:0] sq_nf_reg;
+  output [SQ_DEPTH * VL_W-1:0] sq_kelem_reg;
+  output [SQ_DEPTH * VL_W-1:0] sq_kseg_reg;
+  output [SQ_DEPTH * 64-1:0] sq_lo_reg;
+  output [SQ_DEPTH * 64-1:0] sq_hi_reg;
+  output p1_line;
+  output [SQ_W-1:0] p1_sq_reg;
+  output [63:0] p1_lo_reg;
+  output [63:0] p1_hi_reg;
+  output sq_idle;
+
+  function automatic [SQ_CNT_W-1:0] count_sq;
+    input [SQ_DEPTH-1:0] bits;
+    integer i;
+    begin
+      count_sq = {SQ_CNT_W{1'b0}};
+      for (i = 0; i < SQ_DEPTH; i = i + 1) count_sq = count_sq + {{SQ_CNT_W - 1{1'b0}}, bits[i]};
+    end
+  endfunction
+
+  reg [SQ_DEPTH-1:0] sq_valid_reg;
+  reg [SQ_DEPTH-1:0] sq_p1_started_reg;
+  reg [SQ_DEPTH-1:0] sq_p1_done_reg;
+  reg [SQ_DEPTH-1:0] sq_p2_started_reg;
+  reg [SQ_DEPTH-1:0] sq_committed_reg;
+  reg [SQ_DEPTH-1:0] sq_fault_reg;
+  reg [SQ_DEPTH-1:0] sq_any_reg;
+  reg [SQ_DEPTH-1:0] sq_kseg_ok_reg;
+  reg [SQ_W-1:0] sq_head_reg;
+  reg [SQ_W-1:0] sq_tail_reg;
+  reg [SQ_DEPTH * AGE_W-1:0] sq_age_reg;
+  reg [SQ_DEPTH * (`DVL_MODE_W)-1:0] sq_mode_reg;
+  reg [SQ_DEPTH * 3-1:0] sq_nf_reg;
+  reg [SQ_DEPTH * 2-1:0] sq_eew_reg;
+  reg [SQ_DEPTH * 2-1:0] sq_ieew_reg;
+  reg [SQ_DEPTH * 2-1:0] sq_emul_reg;
+  reg [SQ_DEPTH * 2-1:0] sq_iemul_reg;
+  reg [SQ_DEPTH-1:0] sq_vm_reg;
+  reg [SQ_DEPTH * VL_W-1:0] sq_evl_reg;
+  reg [SQ_DEPTH * VL_W-1:0] sq_vstart_reg;
+  reg [SQ_DEPTH * 64-1:0] sq_base_reg;
+  reg [SQ_DEPTH * 64-1:0] sq_stride_reg;
+  reg [SQ_DEPTH * PREG_W-1:0] sq_vs3_reg;
+  reg [SQ_DEPTH * PREG_W-1:0] sq_vs2_reg;
+  reg [SQ_DEPTH * PREG_W-1:0] sq_v0_reg;
+  reg [SQ_DEPTH * FLAT_W-1:0] sq_flat_end_reg;
+  reg [SQ_DEPTH * (`DVL_CAUSE_W)-1:0] sq_cause_reg;
+  reg [SQ_DEPTH * VL_W-1:0] sq_kelem_reg;
+  reg [SQ_DEPTH * VL_W-1:0] sq_kseg_reg;
+  reg [SQ_DEPTH * 64-1:0] sq_tval_reg;
+  reg [SQ_DEPTH * 64-1:0] sq_lo_reg;
+  reg [SQ_DEPTH * 64-1:0] sq_hi_reg;
+  reg [SQ_DEPTH * SIG_W-1:0] sq_sig_reg;
+
+  assign sq_full = sq_valid_reg[sq_tail_reg];
+
+  // age relations per entry
+  wire [SQ_DEPTH-1:0] sq_squash;
+  wire [SQ_DEPTH-1:0] sq_commit;
+  genvar e;
+  generate
+    for (e = 0; e < SQ_DEPTH; e = e + 1) begin : g_sq_age
+      assign sq_squash[e] = s_flush_valid && age_younger(sq_age_reg[e*AGE_W+:AGE_W], s_flush_age);
+      assign sq_commit[e] = s_commit_valid && !age_younger(
+          sq_age_reg[e*AGE_W+:AGE_W], s_commit_age
+      );
+    end
+  endgenerate
+
+  // queue occupancy, where a flush squashes only the youngest entries
+  reg [SQ_DEPTH-1:0] sq_keep;
+  wire [SQ_DEPTH-1:0] sq_head_hot = {{SQ_DEPTH - 1{1'b0}}, 1'b1} << sq_head_reg;
+  integer g;
+  always @* begin
+    for (g = 0; g < SQ_DEPTH; g = g + 1) begin
+      sq_keep[g] = sq_valid_reg[g] && !sq_squash[g] && !(st_cpl_take && sq_head_hot[g]);
+    end
+  end
+
+  wire [SQ_W-1:0] sq_head_next = sq_head_reg + {{SQ_W - 1{1'b0}}, st_cpl_take};
+  wire [SQ_CNT_W-1:0] sq_kept = count_sq(sq_keep);
+  wire [SQ_W-1:0] sq_tail_next = sq_head_next + sq_kept[SQ_W-1:0] + {{SQ_W - 1{1'b0}}, sq_push};
+
+  // pass-1 results, registered before the entry update
+  reg p1_valid_reg;
+  reg [SQ_W-1:0] p1_sq_reg;
+  reg p1_last_reg;
+  reg p1_fault_reg;
+  reg [`DVL_CAUSE_W-1:0] p1_cause_reg;
+  reg [VL_W-1:0] p1_elem_reg;
+  reg [63:0] p1_tval_reg;
+  reg [63:0] p1_lo_reg;
+  reg [63:0] p1_hi_reg;
+  reg [SIG_IDX_W-1:0] p1_sig_idx_reg;
+
+  wire p1_squash = s_flush_valid && age_younger(sq_age_reg[p1_sq*AGE_W+:AGE_W], s_flush_age);
+
+  always @(posedge clk) begin
+    if (rst) p1_valid_reg <= 1'b0;
+    else p1_valid_reg <= p1_valid && !p1_squash;
+  end
+
+  always @(posedge clk) begin
+    p1_sq_reg <= p1_sq;
+    p1_last_reg <= p1_last;
+    p1_fault_reg <= p1_fault;
+    p1_cause_reg <= p1_cause;
+    p1_elem_reg <= p1_elem;
+    p1_tval_reg <= p1_tval;
+    p1_lo_reg <= p1_va_lo;
+    p1_hi_reg <= p1_va_hi;
+    p1_sig_idx_reg <= p1_sig_idx;
+  end
+
+  // an end request reports elem = evl in flat elements and carries no line
+  wire p1_live = p1_valid_reg && sq_valid_reg[p1_sq_reg] && !sq_squash[p1_sq_reg] && !sq_p1_done_reg[p1_sq_reg];
+  wire p1_first_fault = p1_live && !sq_fault_reg[p1_sq_reg] && p1_fault_reg;
+  wire p1_line = p1_live && !sq_fault_reg[p1_sq_reg] && !p1_fault_reg
+      && {3'b000, p1_elem_reg} < sq_flat_end_reg[p1_sq_reg*FLAT_W+:FLAT_W];
+  wire p1_lower = !sq_any_reg[p1_sq_reg] || p1_lo_reg < sq_lo_reg[p1_sq_reg*64+:64];
+  wire p1_higher = !sq_any_reg[p1_sq_reg] || p1_hi_reg > sq_hi_reg[p1_sq_reg*64+:64];
+  wire [SIG_W-1:0] p1_sig_bit = {{SIG_W - 1{1'b0}}, 1'b1} << p1_sig_idx_reg;
+
+  // segment index of a pass-1 fault at the head, by serial division
+  reg div_busy_reg;
+  reg [DIV_CNT_W-1:0] div_count_reg;
+  reg [VL_W-1:0] div_num_reg;
+  reg [3:0] div_rem_reg;
+  reg [VL_W-1:0] div_quo_reg;
+  wire [3:0] div_fields = {1'b0, sq_nf_reg[sq_head_reg*3+:3]} + 4'd1;
+  wire [4:0] div_trial = {div_rem_reg, div_num_reg[VL_W-1]};
+  wire div_fit = div_trial >= {1'b0, div_fields};
+  wire [4:0] div_rem_next = div_fit ? div_trial - {1'b0, div_fields} : div_trial;
+  wire div_need = sq_valid_reg[sq_head_reg] && sq_p1_done_reg[sq_head_reg] && sq_fault_reg[sq_head_reg]
+      && !sq_kseg_ok_reg[sq_head_reg] && !st_cpl_take && !sq_squash[sq_head_reg];
+  wire div_finish = div_busy_reg && div_count_reg == {DIV_CNT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      div_busy_reg <= 1'b0;
+    end else if (!div_need) begin
+      div_busy_reg <= 1'b0;
+    end else if (!div_busy_reg) begin
+      div_busy_reg <= 1'b1;
+    end else if (div_finish) begin
+      div_busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!div_busy_reg) begin
+      div_count_reg <= VL_W[DIV_CNT_W-1:0];
+      div_num_reg   <= sq_kelem_reg[sq_head_reg*VL_W+:VL_W];
+      div_rem_reg   <= 4'd0;
+      div_quo_reg   <= {VL_W{1'b0}};
+    end else if (!div_finish) begin
+      div_count_reg <= div_count_reg - 1'b1;
+      div_num_reg   <= div_num_reg << 1;
+      div_rem_reg   <= div_rem_next[3:0];
+      div_quo_reg   <= {div_quo_reg[VL_W-2:0], div_fit};
+    end
+  end
+
+  // store pass selection, held until taken
+  wire [SQ_CNT_W-1:0] p1_started_count = count_sq(sq_valid_reg & sq_p1_started_reg);
+  wire [SQ_W-1:0] p1_index = sq_head_reg + p1_started_count[SQ_W-1:0];
+  wire p1_candidate = sq_valid_reg[p1_index] && !sq_p1_started_reg[p1_index];
+  wire p2_candidate = sq_valid_reg[sq_head_reg] && sq_p1_done_reg[sq_head_reg] && !sq_p2_started_reg[sq_head_reg]
+      && (!sq_fault_reg[sq_head_reg] || sq_kseg_ok_reg[sq_head_reg]);
+  wire pick_p2 = p2_candidate && (sq_committed_reg[sq_head_reg] || !p1_candidate);
+
+  reg st_op_valid_reg;
+  reg st_op_pass2_reg;
+  reg [SQ_W-1:0] st_op_index_reg;
+  wire st_op_squash = s_flush_valid && age_younger(
+      sq_age_reg[st_op_index_reg*AGE_W+:AGE_W], s_flush_age
+  );
+  wire st_op_take = st_op_valid_reg && st_op_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      st_op_valid_reg <= 1'b0;
+      st_op_pass2_reg <= 1'b0;
+      st_op_index_reg <= {SQ_W{1'b0}};
+    end else if (st_op_valid_reg) begin
+      if (st_op_take || st_op_squash) st_op_valid_reg <= 1'b0;
+    end else if (!s_flush_valid && (pick_p2 || p1_candidate)) begin
+      st_op_valid_reg <= 1'b1;
+      st_op_pass2_reg <= pick_p2;
+      st_op_index_reg <= pick_p2 ? sq_head_reg : p1_index;
+    end
+  end
+
+  assign st_op_valid = st_op_valid_reg;
+  assign st_op_pass2 = st_op_pass2_reg;
+  assign st_op_sq = st_op_index_reg;
+  assign st_op_limit = (st_op_pass2_reg && sq_fault_reg[st_op_index_reg]) ? sq_kseg_reg[st_op_index_reg*VL_W+:VL_W]
+                     : sq_evl_reg[st_op_index_reg*VL_W+:VL_W];
+  assign st_op_age = sq_age_reg[st_op_index_reg*AGE_W+:AGE_W];
+  assign st_op_mode = sq_mode_reg[st_op_index_reg*`DVL_MODE_W+:`DVL_MODE_W];
+  assign st_op_nf = sq_nf_reg[st_op_index_reg*3+:3];
+  assign st_op_eew = sq_eew_reg[st_op_index_reg*2+:2];
+  assign st_op_ieew = sq_ieew_reg[st_op_index_reg*2+:2];
+  assign st_op_emul = sq_emul_reg[st_op_index_reg*2+:2];
+  assign st_op_iemul = sq_iemul_reg[st_op_index_reg*2+:2];
+  assign st_op_vm = sq_vm_reg[st_op_index_reg];
+  assign st_op_evl = sq_evl_reg[st_op_index_reg*VL_W+:VL_W];
+  assign st_op_vstart = sq_vstart_reg[st_op_index_reg*VL_W+:VL_W];
+  assign st_op_base = sq_base_reg[st_op_index_reg*64+:64];
+  assign st_op_stride = sq_stride_reg[st_op_index_reg*64+:64];
+  assign st_op_vs2 = sq_vs2_reg[st_op_index_reg*PREG_W+:PREG_W];
+  assign st_op_v0 = sq_v0_reg[st_op_index_reg*PREG_W+:PREG_W];
+
+  // store queue state
+  always @(posedge clk) begin
+    if (rst) begin
+      sq_valid_reg <= {SQ_DEPTH{1'b0}};
+      sq_p1_started_reg <= {SQ_DEPTH{1'b0}};
+      sq_p1_done_reg <= {SQ_DEPTH{1'b0}};
+      sq_p2_started_reg <= {SQ_DEPTH{1'b0}};
+      sq_committed_reg <= {SQ_DEPTH{1'b0}};
+      sq_fault_reg <= {SQ_DEPTH{1'b0}};
+      sq_any_reg <= {SQ_DEPTH{1'b0}};
+      sq_kseg_ok_reg <= {SQ_DEPTH{1'b0}};
+      sq_head_reg <= {SQ_W{1'b0}};
+      sq_tail_reg <= {SQ_W{1'b0}};
+    end else begin
+      sq_valid_reg <= sq_keep;
+      sq_head_reg <= sq_head_next;
+      sq_tail_reg <= sq_tail_next;
+      sq_committed_reg <= sq_committed_reg | sq_commit;
+      if (st_op_take && !st_op_pass2_reg) sq_p1_started_reg[st_op_index_reg] <= 1'b1;
+      if (st_op_take && st_op_pass2_reg) sq_p2_started_reg[st_op_index_reg] <= 1'b1;
+      if (p1_live && p1_last_reg) sq_p1_done_reg[p1_sq_reg] <= 1'b1;
+      if (p1_first_fault) begin
+        sq_fault_reg[p1_sq_reg]   <= 1'b1;
+        sq_kseg_ok_reg[p1_sq_reg] <= sq_nf_reg[p1_sq_reg*3+:3] == 3'd0;
+      end
+      if (p1_line) sq_any_reg[p1_sq_reg] <= 1'b1;
+      if (div_finish && div_need) sq_kseg_ok_reg[sq_head_reg] <= 1'b1;
+      if (sq_push) begin
+        sq_valid_reg[sq_tail_reg] <= 1'b1;
+        sq_p1_started_reg[sq_tail_reg] <= 1'b0;
+        sq_p1_done_reg[sq_tail_reg] <= 1'b0;
+        sq_p2_started_reg[sq_tail_reg] <= 1'b0;
+        sq_committed_reg[sq_tail_reg] <= uop_commit;
+        sq_fault_reg[sq_tail_reg] <= 1'b0;
+        sq_any_reg[sq_tail_reg] <= 1'b0;
+        sq_kseg_ok_reg[sq_tail_reg] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sq_push) begin
+      sq_age_reg[sq_tail_reg*AGE_W+:AGE_W] <= s_uop_age;
+      sq_mode_reg[sq_tail_reg*`DVL_MODE_W+:`DVL_MODE_W] <= dec_mode;
+      sq_nf_reg[sq_tail_reg*3+:3] <= dec_nf;
+      sq_eew_reg[sq_tail_reg*2+:2] <= dec_eew;
+      sq_ieew_reg[sq_tail_reg*2+:2] <= dec_ieew;
+      sq_emul_reg[sq_tail_reg*2+:2] <= dec_emul;
+      sq_iemul_reg[sq_tail_reg*2+:2] <= dec_iemul;
+      sq_vm_reg[sq_tail_reg] <= dec_vm;
+      sq_evl_reg[sq_tail_reg*VL_W+:VL_W] <= dec_evl;
+      sq_vstart_reg[sq_tail_reg*VL_W+:VL_W] <= s_uop_vstart;
+      sq_base_reg[sq_tail_reg*64+:64] <= s_uop_rs1;
+      sq_stride_reg[sq_tail_reg*64+:64] <= s_uop_rs2;
+      sq_vs3_reg[sq_tail_reg*PREG_W+:PREG_W] <= s_uop_vd;
+      sq_vs2_reg[sq_tail_reg*PREG_W+:PREG_W] <= s_uop_vs2;
+      sq_v0_reg[sq_tail_reg*PREG_W+:PREG_W] <= s_uop_v0;
+      sq_flat_end_reg[sq_tail_reg*FLAT_W+:FLAT_W] <= dec_flat_end;
+      sq_sig_reg[sq_tail_reg*SIG_W+:SIG_W] <= {SIG_W{1'b0}};
+    end
+    if (p1_first_fault) begin
+      sq_cause_reg[p1_sq_reg*`DVL_CAUSE_W+:`DVL_CAUSE_W] <= p1_cause_reg;
+      sq_kelem_reg[p1_sq_reg*VL_W+:VL_W] <= p1_elem_reg;
+      sq_kseg_reg[p1_sq_reg*VL_W+:VL_W] <= p1_elem_reg;
+      sq_tval_reg[p1_sq_reg*64+:64] <= p1_tval_reg;
+    end
+    if (p1_line) begin
+      if (p1_lower) sq_lo_reg[p1_sq_reg*64+:64] <= p1_lo_reg;
+      if (p1_higher) sq_hi_reg[p1_sq_reg*64+:64] <= p1_hi_reg;
+      sq_sig_reg[p1_sq_reg*SIG_W+:SIG_W] <= sq_sig_reg[p1_sq_reg*SIG_W+:SIG_W] | p1_sig_bit;
+    end
+    if (div_finish && div_need) sq_kseg_reg[sq_head_reg*VL_W+:VL_W] <= div_quo_reg;
+  end
+
+  // signatures and oldest store
+  genvar s;
+  generate
+    for (s = 0; s < SQ_DEPTH; s = s + 1) begin : g_sig
+      assign sq_sig_valid[s] = sq_valid_reg[s] && sq_p1_done_reg[s];
+      assign sq_sig_age[s*AGE_W+:AGE_W] = sq_age_reg[s*AGE_W+:AGE_W];
+      assign sq_sig[s*SIG_W+:SIG_W] = sq_sig_reg[s*SIG_W+:SIG_W];
+    end
+  endgenerate
+
+  assign sth_valid = sq_valid_reg[sq_head_reg];
+  assign sth_age = sq_age_reg[sq_head_reg*AGE_W+:AGE_W];
+  assign sth_sq = sq_head_reg;
+  assign sth_committed = sq_committed_reg[sq_head_reg];
+  assign sth_mode = sq_mode_reg[sq_head_reg*`DVL_MODE_W+:`DVL_MODE_W];
+  assign sth_nf = sq_nf_reg[sq_head_reg*3+:3];
+  assign sth_eew = sq_eew_reg[sq_head_reg*2+:2];
+  assign sth_emul = sq_emul_reg[sq_head_reg*2+:2];
+  assign sth_vs3 = sq_vs3_reg[sq_head_reg*PREG_W+:PREG_W];
+
+  // pass-1 fault of the oldest store
+  assign sq_head_fault = sq_fault_reg[sq_head_reg];
+  assign sq_head_cause = sq_cause_reg[sq_head_reg*`DVL_CAUSE_W+:`DVL_CAUSE_W];
+  assign sq_head_kseg = sq_kseg_reg[sq_head_reg*VL_W+:VL_W];
+  assign sq_head_tval = sq_tval_reg[sq_head_reg*64+:64];
+
+  assign sq_idle = !(|sq_valid_reg) && !p1_valid_reg;
+
+  wire unused_bits = &{1'b0, sq_kept[SQ_W], p1_started_count[SQ_W], div_rem_next[4]};
+
+endmodule
