@@ -459,7 +459,10 @@ windows of NLANES consecutive lane words, one window per cycle, with data
 bytes from the source and all ones in the fill bytes. A partial lane word at
 the end of a region is carried into the next item of the op and merged with
 it, so a misaligned unit-stride line costs no extra cycle. The carried word
-is written on its own when the next item does not start in it.
+is written on its own when the next item does not start in it. The
+descriptor queue and the load completion are placed in ``dvl_ldal_wbq``, and
+stage 2 with the carried word and the lane write registers in
+``dvl_ldal_lane``.
 
 .. list-table::
    :header-rows: 1

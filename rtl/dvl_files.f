@@ -12,6 +12,8 @@ dvl_agen.v
 dvl_tlb_st.v
 dvl_tlb.v
 dvl_trk.v
+dvl_ldal_wbq.v
+dvl_ldal_lane.v
 dvl_ldal.v
 dvl_ldal_word.v
 dvl_ldal_gather.v

@@ -152,70 +152,10 @@ module dvl_ldal #(
   localparam BB = BEAT_BYTES;
   localparam BB_LOG = $clog2(BB);
   localparam COPIES = 64 / BB;
-  localparam NL_LOG = $clog2(NLANES);
   localparam POS_W = $clog2(VLEN) + 1;
   localparam SP_W = POS_W + 1;
-  localparam WD_W = POS_W - 3;
-  localparam WPR_LOG = $clog2(VLEN / 64);
-  localparam LANE_TOP = NLANES - 1;
-  localparam ROW_TOP = ROWS - 1;
-  localparam WBQ_TOP = WBQ_DEPTH - 1;
-  localparam WBQ_STEP = 1;
-  localparam [WD_W-1:0] LANE_MASK = LANE_TOP[WD_W-1:0];
-  localparam [WD_W-1:0] ROW_MASK = ROW_TOP[WD_W-1:0];
-  localparam [WD_W:0] WIN_WORDS = NLANES[WD_W:0];
   localparam [SP_W-1:0] BB_POS = BB[SP_W-1:0];
   localparam [SP_W-1:0] VLENB_POS = VLENB[SP_W-1:0];
-  localparam [WBQ_W-1:0] WBQ_LAST = WBQ_TOP[WBQ_W-1:0];
-  localparam [WBQ_W-1:0] WBQ_ONE = WBQ_STEP[WBQ_W-1:0];
-
-  integer i;
-
-  // descriptor queue
-  reg [WBQ_DEPTH-1:0] wbq_valid_reg;
-  reg [WBQ_DEPTH-1:0] wbq_squash_reg;
-  reg [WBQ_DEPTH-1:0] wbq_drained_reg;
-  reg [WBQ_DEPTH-1:0] wbq_done_reg;
-  reg [WBQ_DEPTH-1:0] wbq_sent_reg;
-  reg [WBQ_W-1:0] wbq_wr_reg;
-  reg [WBQ_W-1:0] wbq_rd_reg;
-  reg [WBQ_W-1:0] wbq_cur_reg;
-
-  reg [WBQ_DEPTH*AGE_W-1:0] wbq_age_reg;
-  reg [WBQ_DEPTH*`DVL_MODE_W-1:0] wbq_mode_reg;
-  reg [WBQ_DEPTH*3-1:0] wbq_nf_reg;
-  reg [WBQ_DEPTH*2-1:0] wbq_eew_reg;
-  reg [WBQ_DEPTH*2-1:0] wbq_emul_reg;
-  reg [WBQ_DEPTH-1:0] wbq_vm_reg;
-  reg [WBQ_DEPTH-1:0] wbq_vta_reg;
-  reg [WBQ_DEPTH-1:0] wbq_vma_reg;
-  reg [WBQ_DEPTH*VL_W-1:0] wbq_evl_reg;
-  reg [WBQ_DEPTH*VL_W-1:0] wbq_vstart_reg;
-  reg [WBQ_DEPTH*PREG_W-1:0] wbq_vd_reg;
-
-  // fault record, rewritten by every item of the op until its fault point
-  reg [WBQ_DEPTH-1:0] wbq_fault_reg;
-  reg [WBQ_DEPTH*`DVL_CAUSE_W-1:0] wbq_cause_reg;
-  reg [WBQ_DEPTH*VL_W-1:0] wbq_k_reg;
-  reg [WBQ_DEPTH*64-1:0] wbq_tval_reg;
-
-  reg [WBQ_DEPTH-1:0] flush_hit;
-
-  always @* begin
-    for (i = 0; i < WBQ_DEPTH; i = i + 1) begin
-      flush_hit[i] = s_flush_valid && wbq_valid_reg[i] &&
-          age_younger(wbq_age_reg[i*AGE_W+:AGE_W], s_flush_age);
-    end
-  end
-
-  wire [WBQ_DEPTH-1:0] squashed = wbq_squash_reg | flush_hit;
-
-  function automatic [WBQ_W-1:0] wbq_inc;
-    input [WBQ_W-1:0] ptr;
-    begin
-      wbq_inc = (ptr == WBQ_LAST) ? {WBQ_W{1'b0}} : ptr + WBQ_ONE;
-    end
-  endfunction
 
   // lowest set bit as a one-hot vector and an or tree per index bit, to keep the carry chain of
   // the usual x & -x out of the intake path
@@ -253,43 +193,39 @@ module dvl_ldal #(
     end
   endfunction
 
-  // word n of the rotated source and its map byte
-  function automatic [63:0] source_word;
-    input [511:0] all;
-    input [2:0] index;
-    begin
-      source_word = all[64*index+:64];
-    end
-  endfunction
-
-  function automatic [7:0] source_byte;
-    input [63:0] all;
-    input [2:0] index;
-    begin
-      source_byte = all[8*index+:8];
-    end
-  endfunction
-
-  assign wbq_ready = !wbq_valid_reg[wbq_wr_reg];
-
   // current op, the one the head items belong to
-  wire [AGE_W-1:0] cur_age = wbq_age_reg[wbq_cur_reg*AGE_W+:AGE_W];
-  wire [`DVL_MODE_W-1:0] cur_mode = wbq_mode_reg[wbq_cur_reg*`DVL_MODE_W+:`DVL_MODE_W];
-  wire [1:0] cur_eew = wbq_eew_reg[wbq_cur_reg*2+:2];
-  wire [1:0] cur_emul = wbq_emul_reg[wbq_cur_reg*2+:2];
-  wire [VL_W-1:0] cur_evl = wbq_evl_reg[wbq_cur_reg*VL_W+:VL_W];
-  wire [VL_W-1:0] cur_vstart = wbq_vstart_reg[wbq_cur_reg*VL_W+:VL_W];
+  wire [AGE_W-1:0] cur_age;
+  wire [`DVL_MODE_W-1:0] cur_mode;
+  wire [2:0] cur_nf;
+  wire [1:0] cur_eew;
+  wire [1:0] cur_emul;
+  wire cur_vm;
+  wire cur_vta;
+  wire cur_vma;
+  wire [VL_W-1:0] cur_evl;
+  wire [VL_W-1:0] cur_vstart;
+  wire [PREG_W-1:0] cur_vd;
+
+  // descriptor queue state
+  wire [WBQ_DEPTH-1:0] squashed;
+  wire [WBQ_DEPTH-1:0] wbq_valid_reg;
+  wire [WBQ_W-1:0] wbq_wr_reg;
+  wire [WBQ_W-1:0] wbq_rd_reg;
+  wire [WBQ_W-1:0] wbq_cur_reg;
+  wire wbq_pop;
+  wire rd_pending;
+
   wire cur_squash = squashed[wbq_cur_reg];
-  wire cur_line_mode = cur_mode == `DVL_MODE_UNIT || cur_mode == `DVL_MODE_FF || cur_mode == `DVL_MODE_WHOLE
-      || cur_mode == `DVL_MODE_MASK;
+  wire cur_line_mode = cur_mode == `DVL_MODE_UNIT || cur_mode == `DVL_MODE_FF || cur_mode ==
+  `DVL_MODE_WHOLE
+  || cur_mode == `DVL_MODE_MASK;
   // slot format by op, as the generator chooses it: element maps for strided and indexed ops and for
   // masked segment ops of the contiguous modes
-  wire cur_elements = !(cur_line_mode && (wbq_vm_reg[wbq_cur_reg] || wbq_nf_reg[wbq_cur_reg*3+:3] == 3'd0));
-  wire [2:0] cur_nf = wbq_nf_reg[wbq_cur_reg*3+:3];
+  wire cur_elements = !(cur_line_mode && (cur_vm || cur_nf == 3'd0));
   wire cur_segment = cur_nf != 3'd0 && cur_mode != `DVL_MODE_WHOLE;
   wire cur_empty = cur_vstart >= cur_evl;
-  wire fill_ma = wbq_vma_reg[wbq_cur_reg] && !wbq_vm_reg[wbq_cur_reg];
-  wire fill_ta = cur_mode == `DVL_MODE_MASK || (cur_mode != `DVL_MODE_WHOLE && wbq_vta_reg[wbq_cur_reg]);
+  wire fill_ma = cur_vma && !cur_vm;
+  wire fill_ta = cur_mode == `DVL_MODE_MASK || (cur_mode != `DVL_MODE_WHOLE && cur_vta);
 
   wire [SP_W-1:0] evl_bytes = {1'b0, cur_evl} << cur_eew;
   wire [SP_W-1:0] vstart_bytes = {1'b0, cur_vstart} << cur_eew;
@@ -533,153 +469,19 @@ module dvl_ldal #(
 
   wire send = fault_now || (end_now && !cur_empty) || data_now;
 
-  // stage 2 item register
-  reg i_valid_reg;
-  reg [WBQ_W-1:0] i_idx_reg;
-  reg [PREG_W-1:0] i_vd_reg;
-  reg i_data_reg;
-  reg i_final_reg;
-  reg i_first_reg;
-  reg i_ma_reg;
-  reg i_ta_reg;
-  reg [POS_W-1:0] i_lo_reg;
-  reg [POS_W-1:0] i_hi_reg;
-  reg [POS_W-1:0] i_dlo_reg;
-  reg [POS_W-1:0] i_dhi_reg;
-  reg [POS_W-1:0] i_split_reg;
-  reg [WD_W-1:0] i_wcur_reg;
-  reg [511:0] i_rot_data_reg;
-  reg [63:0] i_rot_map_reg;
-
-  // partial lane word carried to the next item of the op
-  reg carry_valid_reg;
-  reg [WBQ_W-1:0] carry_idx_reg;
-  reg [PREG_W-1:0] carry_vd_reg;
-  reg [WD_W-1:0] carry_word_reg;
-  reg [7:0] carry_be_reg;
-  reg [63:0] carry_data_reg;
-
-  // lane write registers
-  reg [NLANES-1:0] lwr_valid_reg;
-  reg [WBQ_W-1:0] lwr_idx_reg;
-  reg [NLANES*PREG_W-1:0] lwr_preg_reg;
-  reg [NLANES*ROW_W-1:0] lwr_row_reg;
-  reg [64*NLANES-1:0] lwr_data_reg;
-  reg [8*NLANES-1:0] lwr_be_reg;
-
-  wire lwr_busy = |lwr_valid_reg;
-  wire lwr_free = !lwr_busy || m_lwr_ready;
-  wire i_kill = i_valid_reg && squashed[i_idx_reg];
-  wire carry_alone = carry_valid_reg && i_first_reg && carry_word_reg != i_wcur_reg;
-  wire s2_fire = i_valid_reg && !i_kill && lwr_free;
-  wire s2_alone = s2_fire && carry_alone;
-  wire s2_window = s2_fire && !carry_alone;
-  wire [WD_W-1:0] hi_word = i_hi_reg[POS_W-1:3];
-  wire round_up = i_final_reg && i_hi_reg[2:0] != 3'd0;
-  wire [WD_W-1:0] i_wlim = hi_word + {{WD_W - 1{1'b0}}, round_up};
-  wire [WD_W:0] window_end = {1'b0, i_wcur_reg} + WIN_WORDS;
-  wire last_window = window_end >= {1'b0, i_wlim};
-  wire i_done = i_kill || (s2_window && last_window);
-
-  assign i_free = !i_valid_reg || i_done;
   assign wb_ready = seg_item ? seg_done : i_free;
   wire take = wb_valid && wb_ready;
 
-  // window words, lane l takes the word of the window that maps to it
-  wire [WD_W-1:0] start_lane = i_wcur_reg & LANE_MASK;
-  wire [WD_W-1:0] row_word = i_wcur_reg & ~LANE_MASK;
-  wire [WD_W-1:0] next_row_word = row_word + WIN_WORDS[WD_W-1:0];
+  wire i_load = seg_item ? seg_emit : take && send;
 
-  wire [8*NLANES-1:0] lane_be;
-  wire [64*NLANES-1:0] lane_data;
-  wire [NLANES-1:0] lane_write;
-  wire [NLANES-1:0] lane_carry;
-  wire [NLANES*PREG_W-1:0] lane_preg;
-  wire [NLANES*ROW_W-1:0] lane_row;
+  // stage 2 and the lane writes
+  wire [POS_W-1:0] i_lo_reg;
+  wire [POS_W-1:0] i_hi_reg;
+  wire i_valid_reg;
+  wire [WBQ_W-1:0] lwr_idx_reg;
+  wire lane_idle;
 
-  genvar l;
-  generate
-    for (l = 0; l < NLANES; l = l + 1) begin : g_lane
-      localparam [WD_W-1:0] LANE = l;
-      wire [WD_W-1:0] word = (LANE < start_lane) ? next_row_word | LANE : row_word | LANE;
-      wire [63:0] src_data = source_word(i_rot_data_reg, word[2:0]);
-      wire [7:0] src_map = source_byte(i_rot_map_reg, word[2:0]);
-      wire [7:0] word_be;
-      wire [63:0] word_data;
-
-      dvl_ldal_word #(
-          .VLEN(VLEN),
-          .NLANES(NLANES),
-          .AXI_DATA_W(AXI_DATA_W),
-          .NTRK(NTRK),
-          .LQ_DEPTH(LQ_DEPTH),
-          .SQ_DEPTH(SQ_DEPTH),
-          .WBQ_DEPTH(WBQ_DEPTH),
-          .NRP(NRP),
-          .TLB_SETS(TLB_SETS),
-          .TLB_WAYS(TLB_WAYS),
-          .TLB_SP(TLB_SP),
-          .NWALK(NWALK),
-          .NADDR(NADDR),
-          .NPARK(NPARK),
-          .PA_W(PA_W),
-          .AGE_W(AGE_W),
-          .PREG_W(PREG_W),
-          .SIG_W(SIG_W)
-      ) u_word (
-          .word(word),
-          .region_lo(i_lo_reg),
-          .region_hi(i_hi_reg),
-          .data_lo(i_dlo_reg),
-          .data_hi(i_dhi_reg),
-          .split(i_split_reg),
-          .has_data(i_data_reg),
-          .fill_below(i_ma_reg),
-          .fill_above(i_ta_reg),
-          .src_data(src_data),
-          .src_map(src_map),
-          .be(word_be),
-          .data(word_data)
-      );
-
-      // merge the carried word into its lane
-      wire merge = carry_valid_reg && carry_word_reg == word;
-      wire [7:0] be_merged = word_be | (merge ? carry_be_reg : 8'h00);
-      reg [63:0] data_merged;
-      integer lane_byte;
-
-      always @* begin
-        for (lane_byte = 0; lane_byte < 8; lane_byte = lane_byte + 1) begin
-          data_merged[8*lane_byte+:8] = (merge && carry_be_reg[lane_byte])
-              ? carry_data_reg[8*lane_byte+:8] : word_data[8*lane_byte+:8];
-        end
-      end
-
-      wire carry_lane = (carry_word_reg & LANE_MASK) == LANE;
-      wire [WD_W-1:0] out_word = carry_alone ? carry_word_reg : word;
-      wire [WD_W-1:0] reg_offset = out_word >> WPR_LOG;
-      wire [WD_W-1:0] row_full = (out_word >> NL_LOG) & ROW_MASK;
-      wire [PREG_W-1:0] out_vd = carry_alone ? carry_vd_reg : i_vd_reg;
-
-      wire unused_lane = &{1'b0, reg_offset[WD_W-1:3], row_full[WD_W-1:ROW_W]};
-
-      assign lane_write[l] = carry_alone ? carry_lane : (word < i_wlim && be_merged != 8'h00);
-      assign lane_carry[l] = merge;
-      assign lane_be[8*l+:8] = carry_alone ? carry_be_reg : be_merged;
-      assign lane_data[64*l+:64] = carry_alone ? carry_data_reg : data_merged;
-      assign lane_preg[PREG_W*l+:PREG_W] = out_vd + {{PREG_W - 3{1'b0}}, reg_offset[2:0]};
-      assign lane_row[ROW_W*l+:ROW_W] = row_full[ROW_W-1:0];
-    end
-  endgenerate
-
-  // the word at the region end becomes the next carry
-  wire [WD_W-1:0] end_word = i_hi_reg[POS_W-1:3];
-  wire [63:0] end_src_data = source_word(i_rot_data_reg, end_word[2:0]);
-  wire [7:0] end_src_map = source_byte(i_rot_map_reg, end_word[2:0]);
-  wire [7:0] end_be;
-  wire [63:0] end_data;
-
-  dvl_ldal_word #(
+  dvl_ldal_lane #(
       .VLEN(VLEN),
       .NLANES(NLANES),
       .AXI_DATA_W(AXI_DATA_W),
@@ -698,115 +500,116 @@ module dvl_ldal #(
       .AGE_W(AGE_W),
       .PREG_W(PREG_W),
       .SIG_W(SIG_W)
-  ) u_end_word (
-      .word(end_word),
-      .region_lo(i_lo_reg),
-      .region_hi(i_hi_reg),
-      .data_lo(i_dlo_reg),
-      .data_hi(i_dhi_reg),
-      .split(i_split_reg),
-      .has_data(i_data_reg),
-      .fill_below(i_ma_reg),
-      .fill_above(i_ta_reg),
-      .src_data(end_src_data),
-      .src_map(end_src_map),
-      .be(end_be),
-      .data(end_data)
+  ) u_lane (
+      .clk(clk),
+      .rst(rst),
+      .i_load(i_load),
+      .i_free(i_free),
+      .load_idx(wbq_cur_reg),
+      .load_vd(cur_vd),
+      .load_data(cur_segment ? seg_data : data_now || part_now),
+      .load_final(cur_segment || item_final),
+      .load_ma(fill_ma),
+      .load_ta(fill_ta),
+      .load_lo(cur_segment ? seg_lo : item_lo),
+      .load_hi(cur_segment ? seg_hi : item_hi),
+      .load_dlo(cur_segment ? seg_dlo : data_lo),
+      .load_dhi(cur_segment ? seg_dhi : data_hi),
+      .load_split(cur_segment ? seg_split : evl_bytes[POS_W-1:0]),
+      .load_rot_data(data_twice[1023:512]),
+      .load_rot_map(map_twice[127:64]),
+      .squashed(squashed),
+      .wbq_rd_reg(wbq_rd_reg),
+      .rd_pending(rd_pending),
+      .m_lwr_valid(m_lwr_valid),
+      .m_lwr_ready(m_lwr_ready),
+      .m_lwr_preg(m_lwr_preg),
+      .m_lwr_row(m_lwr_row),
+      .m_lwr_data(m_lwr_data),
+      .m_lwr_be(m_lwr_be),
+      .i_valid_reg(i_valid_reg),
+      .i_lo_reg(i_lo_reg),
+      .i_hi_reg(i_hi_reg),
+      .lwr_idx_reg(lwr_idx_reg),
+      .lane_idle(lane_idle)
   );
 
-  wire end_merge = carry_valid_reg && carry_word_reg == end_word;
-  wire [7:0] end_be_merged = end_be | (end_merge ? carry_be_reg : 8'h00);
-  wire keep_carry = !i_final_reg && i_hi_reg[2:0] != 3'd0 && end_be_merged != 8'h00;
-  reg [63:0] end_data_merged;
-  integer end_byte;
-
-  always @* begin
-    for (end_byte = 0; end_byte < 8; end_byte = end_byte + 1) begin
-      end_data_merged[8*end_byte+:8] = (end_merge && carry_be_reg[end_byte])
-          ? carry_data_reg[8*end_byte+:8] : end_data[8*end_byte+:8];
-    end
-  end
-
-  // descriptor queue state
-  wire rd_pending = (i_valid_reg && i_idx_reg == wbq_rd_reg) || (lwr_busy && lwr_idx_reg == wbq_rd_reg)
-      || (carry_valid_reg && carry_idx_reg == wbq_rd_reg);
-  // fault-only-first trims instead of trapping when the fault is above element 0
-  wire rd_fault = wbq_fault_reg[wbq_rd_reg];
-  wire rd_trim = rd_fault && wbq_mode_reg[wbq_rd_reg*`DVL_MODE_W+:`DVL_MODE_W] ==
-  `DVL_MODE_FF
-  && wbq_k_reg[wbq_rd_reg*VL_W+:VL_W] != {VL_W{1'b0}};
-  wire rd_trap = rd_fault && !rd_trim;
-
-  assign ld_cpl_valid = wbq_valid_reg[wbq_rd_reg] && wbq_done_reg[wbq_rd_reg] && !wbq_sent_reg[wbq_rd_reg]
-      && !wbq_squash_reg[wbq_rd_reg] && !rd_pending;
-  assign ld_cpl_age = wbq_age_reg[wbq_rd_reg*AGE_W+:AGE_W];
-  assign ld_cpl_status = rd_trap ? `DVL_CPL_TRAP : rd_trim ? `DVL_CPL_TRIM : `DVL_CPL_OK;
-  assign ld_cpl_cause = rd_trap ? wbq_cause_reg[wbq_rd_reg*`DVL_CAUSE_W+:`DVL_CAUSE_W] : {`DVL_CAUSE_W{1'b0}};
-  assign ld_cpl_vstart = rd_trap ? wbq_k_reg[wbq_rd_reg*VL_W+:VL_W] : {VL_W{1'b0}};
-  assign ld_cpl_tval = rd_trap ? wbq_tval_reg[wbq_rd_reg*64+:64] : 64'd0;
-  assign ld_cpl_vl = rd_trim ? wbq_k_reg[wbq_rd_reg*VL_W+:VL_W] : {VL_W{1'b0}};
-
-  wire cpl_take = ld_cpl_valid && ld_cpl_ready;
-  wire wbq_pop = wbq_valid_reg[wbq_rd_reg] && wbq_drained_reg[wbq_rd_reg] && !rd_pending
-      && (wbq_sent_reg[wbq_rd_reg] || wbq_squash_reg[wbq_rd_reg] || cpl_take);
   // a segment item decides its fault when it is decoded, because the gather serves its later steps
   wire take_fault = seg_item ? seg_fault : fault_now;
   wire result_write = take && !drain_reg && (take_fault || op_end);
 
-  always @(posedge clk) begin
-    if (rst) begin
-      wbq_valid_reg <= {WBQ_DEPTH{1'b0}};
-      wbq_squash_reg <= {WBQ_DEPTH{1'b0}};
-      wbq_drained_reg <= {WBQ_DEPTH{1'b0}};
-      wbq_done_reg <= {WBQ_DEPTH{1'b0}};
-      wbq_sent_reg <= {WBQ_DEPTH{1'b0}};
-      wbq_wr_reg <= {WBQ_W{1'b0}};
-      wbq_rd_reg <= {WBQ_W{1'b0}};
-      wbq_cur_reg <= {WBQ_W{1'b0}};
-    end else begin
-      wbq_squash_reg <= squashed;
-      if (take && op_end) begin
-        wbq_drained_reg[wbq_cur_reg] <= 1'b1;
-        wbq_cur_reg <= wbq_inc(wbq_cur_reg);
-      end
-      if (result_write) wbq_done_reg[wbq_cur_reg] <= 1'b1;
-      if (cpl_take) wbq_sent_reg[wbq_rd_reg] <= 1'b1;
-      if (wbq_pop) begin
-        wbq_valid_reg[wbq_rd_reg] <= 1'b0;
-        wbq_rd_reg <= wbq_inc(wbq_rd_reg);
-      end
-      if (ld_start) begin
-        wbq_valid_reg[wbq_wr_reg] <= 1'b1;
-        wbq_squash_reg[wbq_wr_reg] <= s_flush_valid && age_younger(ld_op_age, s_flush_age);
-        wbq_drained_reg[wbq_wr_reg] <= 1'b0;
-        wbq_done_reg[wbq_wr_reg] <= 1'b0;
-        wbq_sent_reg[wbq_wr_reg] <= 1'b0;
-        wbq_wr_reg <= wbq_inc(wbq_wr_reg);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ld_start) begin
-      wbq_age_reg[wbq_wr_reg*AGE_W+:AGE_W] <= ld_op_age;
-      wbq_mode_reg[wbq_wr_reg*`DVL_MODE_W+:`DVL_MODE_W] <= ld_op_mode;
-      wbq_nf_reg[wbq_wr_reg*3+:3] <= ld_op_nf;
-      wbq_eew_reg[wbq_wr_reg*2+:2] <= ld_op_eew;
-      wbq_emul_reg[wbq_wr_reg*2+:2] <= ld_op_emul;
-      wbq_vm_reg[wbq_wr_reg] <= ld_op_vm;
-      wbq_vta_reg[wbq_wr_reg] <= ld_op_vta;
-      wbq_vma_reg[wbq_wr_reg] <= ld_op_vma;
-      wbq_evl_reg[wbq_wr_reg*VL_W+:VL_W] <= ld_op_evl;
-      wbq_vstart_reg[wbq_wr_reg*VL_W+:VL_W] <= ld_op_vstart;
-      wbq_vd_reg[wbq_wr_reg*PREG_W+:PREG_W] <= ld_op_vd;
-    end
-    if (take && !drain_reg) begin
-      wbq_fault_reg[wbq_cur_reg] <= take_fault;
-      wbq_cause_reg[wbq_cur_reg*`DVL_CAUSE_W+:`DVL_CAUSE_W] <= fault_cause;
-      wbq_k_reg[wbq_cur_reg*VL_W+:VL_W] <= seg_item ? seg_k : fault_elem;
-      wbq_tval_reg[wbq_cur_reg*64+:64] <= {wb_pl_vline, seg_item ? seg_k_ofs : fault_ofs};
-    end
-  end
+  dvl_ldal_wbq #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
+      .NADDR(NADDR),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
+      .AGE_W(AGE_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W)
+  ) u_wbq (
+      .clk(clk),
+      .rst(rst),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_age(s_flush_age),
+      .ld_start(ld_start),
+      .wbq_ready(wbq_ready),
+      .ld_op_age(ld_op_age),
+      .ld_op_mode(ld_op_mode),
+      .ld_op_nf(ld_op_nf),
+      .ld_op_eew(ld_op_eew),
+      .ld_op_emul(ld_op_emul),
+      .ld_op_vm(ld_op_vm),
+      .ld_op_vta(ld_op_vta),
+      .ld_op_vma(ld_op_vma),
+      .ld_op_evl(ld_op_evl),
+      .ld_op_vstart(ld_op_vstart),
+      .ld_op_vd(ld_op_vd),
+      .cur_age(cur_age),
+      .cur_mode(cur_mode),
+      .cur_nf(cur_nf),
+      .cur_eew(cur_eew),
+      .cur_emul(cur_emul),
+      .cur_vm(cur_vm),
+      .cur_vta(cur_vta),
+      .cur_vma(cur_vma),
+      .cur_evl(cur_evl),
+      .cur_vstart(cur_vstart),
+      .cur_vd(cur_vd),
+      .take(take),
+      .op_end(op_end),
+      .result_write(result_write),
+      .record(take && !drain_reg),
+      .record_fault(take_fault),
+      .record_cause(fault_cause),
+      .record_k(seg_item ? seg_k : fault_elem),
+      .record_tval({wb_pl_vline, seg_item ? seg_k_ofs : fault_ofs}),
+      .ld_cpl_valid(ld_cpl_valid),
+      .ld_cpl_ready(ld_cpl_ready),
+      .ld_cpl_age(ld_cpl_age),
+      .ld_cpl_status(ld_cpl_status),
+      .ld_cpl_cause(ld_cpl_cause),
+      .ld_cpl_vstart(ld_cpl_vstart),
+      .ld_cpl_tval(ld_cpl_tval),
+      .ld_cpl_vl(ld_cpl_vl),
+      .rd_pending(rd_pending),
+      .squashed(squashed),
+      .wbq_valid_reg(wbq_valid_reg),
+      .wbq_wr_reg(wbq_wr_reg),
+      .wbq_rd_reg(wbq_rd_reg),
+      .wbq_cur_reg(wbq_cur_reg),
+      .wbq_pop(wbq_pop)
+  );
 
   // head op state
   always @(posedge clk) begin
@@ -837,97 +640,16 @@ module dvl_ldal #(
   end
 
   assign cancel_valid = cancel_valid_reg;
-  assign cancel_age   = cancel_age_reg;
+  assign cancel_age = cancel_age_reg;
 
-  // stage 2 item register
-  wire i_load = seg_item ? seg_emit : take && send;
-
-  always @(posedge clk) begin
-    if (rst) i_valid_reg <= 1'b0;
-    else if (i_free) i_valid_reg <= i_load;
-  end
-
-  // the payload loads whenever the register frees, so the load enable does not wait on the item decode
-  always @(posedge clk) begin
-    if (i_free) begin
-      i_idx_reg <= wbq_cur_reg;
-      i_vd_reg <= wbq_vd_reg[wbq_cur_reg*PREG_W+:PREG_W];
-      i_data_reg <= cur_segment ? seg_data : data_now || part_now;
-      i_final_reg <= cur_segment || item_final;
-      i_first_reg <= 1'b1;
-      i_ma_reg <= fill_ma;
-      i_ta_reg <= fill_ta;
-      i_lo_reg <= cur_segment ? seg_lo : item_lo;
-      i_hi_reg <= cur_segment ? seg_hi : item_hi;
-      i_dlo_reg <= cur_segment ? seg_dlo : data_lo;
-      i_dhi_reg <= cur_segment ? seg_dhi : data_hi;
-      i_split_reg <= cur_segment ? seg_split : evl_bytes[POS_W-1:0];
-      i_wcur_reg <= cur_segment ? seg_lo[POS_W-1:3] : item_lo[POS_W-1:3];
-      i_rot_data_reg <= data_twice[1023:512];
-      i_rot_map_reg <= map_twice[127:64];
-    end else if (s2_window) begin
-      i_first_reg <= 1'b0;
-      i_wcur_reg  <= window_end[WD_W-1:0];
-    end
-  end
-
-  // carried word
-  always @(posedge clk) begin
-    if (rst) begin
-      carry_valid_reg <= 1'b0;
-    end else if (carry_valid_reg && squashed[carry_idx_reg]) begin
-      carry_valid_reg <= 1'b0;
-    end else if (s2_alone) begin
-      carry_valid_reg <= 1'b0;
-    end else if (s2_window && last_window) begin
-      carry_valid_reg <= keep_carry;
-    end else if (s2_window && |lane_carry) begin
-      carry_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s2_window && last_window && keep_carry) begin
-      carry_idx_reg  <= i_idx_reg;
-      carry_vd_reg   <= i_vd_reg;
-      carry_word_reg <= end_word;
-      carry_be_reg   <= end_be_merged;
-      carry_data_reg <= end_data_merged;
-    end
-  end
-
-  // lane write registers, a flush withdraws a held write of a squashed op
-  always @(posedge clk) begin
-    if (rst) begin
-      lwr_valid_reg <= {NLANES{1'b0}};
-    end else if (lwr_free) begin
-      lwr_valid_reg <= (s2_alone || s2_window) ? lane_write : {NLANES{1'b0}};
-    end else if (squashed[lwr_idx_reg]) begin
-      lwr_valid_reg <= {NLANES{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (lwr_free) begin
-      lwr_idx_reg  <= s2_alone ? carry_idx_reg : i_idx_reg;
-      lwr_preg_reg <= lane_preg;
-      lwr_row_reg  <= lane_row;
-      lwr_data_reg <= lane_data;
-      lwr_be_reg   <= lane_be;
-    end
-  end
-
-  assign m_lwr_valid = lwr_valid_reg;
-  assign m_lwr_preg = lwr_preg_reg;
-  assign m_lwr_row = lwr_row_reg;
-  assign m_lwr_data = lwr_data_reg;
-  assign m_lwr_be = lwr_be_reg;
-
-  assign idle = !(|wbq_valid_reg) && !i_valid_reg && !lwr_busy && !carry_valid_reg && !cancel_valid_reg;
+  assign idle = !(|wbq_valid_reg) && lane_idle && !cancel_valid_reg;
 
   wire unused_ok = &{1'b0, beat_wide[11:6], data_twice[511:0], map_twice[63:0], fault_bytes[SP_W-1],
       error_elem[SP_W-1:VL_W], first_line_elem[SP_W-1:VL_W], first_bytes[SP_W-1], error_bytes[SP_W-1],
       beat_end[SP_W-1], cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1],
       vstart_bytes[SP_W-1], beat_start[SP_W-1], last_line_elem[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any};
+
+  // descriptor and write path state read only by the bound checker
+  wire unused_state = &{1'b0, wbq_wr_reg, wbq_pop, i_valid_reg, i_lo_reg, i_hi_reg, lwr_idx_reg};
 
 endmodule
