@@ -272,8 +272,9 @@ Element generator pipeline
    * - request
      - one request register in front of the TLB port and the slot ring
 
-The group queue, the run builder and the request register are placed in
-their own module (``dvl_agen_runs``). An indexed op whose index row is
+Stages A1 and A2 with the element links are placed in
+``dvl_agen_elem_addr``, which also contains the group queue, the run builder
+and the request register (``dvl_agen_runs``). An indexed op whose index row is
 narrower than NADDR indices (one lane with 64-bit indices) uses groups of as
 many elements as one row holds.
 

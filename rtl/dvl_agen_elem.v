@@ -152,7 +152,6 @@ module dvl_agen_elem #(
 
   localparam FLAT_W = VL_W + 3;
   localparam WIN_W = (N * 64 > DATA_W) ? N * 64 : DATA_W;
-  localparam BEAT_LOG = $clog2(BEAT_BYTES);
 
   function automatic [FLAT_W-1:0] times_fields;
     input [VL_W-1:0] count;
@@ -565,196 +564,31 @@ module dvl_agen_elem #(
     end
   end
 
-  // stage a1: address operands
-  reg a1_valid_reg;
-  reg a1_first_reg;
-  reg a1_last_reg;
-  reg a1_kill_reg;
-  reg a1_dead_reg;
-  reg [AGE_W-1:0] a1_age_reg;
-  reg [TAG_W-1:0] a1_tag_reg;
-  reg [1:0] a1_eew_reg;
-  reg [VL_W-1:0] a1_flat_reg;
-  reg [VL_W-1:0] a1_flat_end_reg;
-  reg [N-1:0] a1_active_reg;
-  reg [N*64-1:0] a1_p_reg;
-  reg [N*64-1:0] a1_q_reg;
+  // address stages, run links and run builder
+  wire addr_busy;
 
-  wire a2_accept;
-  wire a1_flushed = flush_valid && age_younger(a1_age_reg, flush_age);
-  wire a1_stopped = STORE == 0 && ((stop_valid && stop_age == a1_age_reg) || (stop2_valid && stop2_age == a1_age_reg));
-  assign a1_accept = !a1_valid_reg || a2_accept;
-
-  always @(posedge clk) begin
-    if (rst) a1_valid_reg <= 1'b0;
-    else if (a1_accept) a1_valid_reg <= seq_go;
-  end
-
-  always @(posedge clk) begin
-    if (a1_accept && seq_go) begin
-      a1_first_reg <= seq_first_reg;
-      a1_last_reg <= seq_last;
-      a1_kill_reg <= seq_kill;
-      a1_dead_reg <= seq_dead_reg || seq_squash;
-      a1_age_reg <= seq_age_reg;
-      a1_tag_reg <= seq_tag_reg;
-      a1_eew_reg <= seq_eew_reg;
-      a1_flat_reg <= seq_flat_reg;
-      a1_flat_end_reg <= seq_flat_end_reg;
-      a1_active_reg <= grp_present & grp_mask;
-      a1_p_reg <= grp_p;
-      a1_q_reg <= grp_q;
-    end else begin
-      if (a1_flushed) a1_dead_reg <= 1'b1;
-      if (a1_stopped) a1_kill_reg <= 1'b1;
-    end
-  end
-
-  // stage a2: element addresses
-  reg a2_valid_reg;
-  reg a2_first_reg;
-  reg a2_last_reg;
-  reg a2_kill_reg;
-  reg a2_dead_reg;
-  reg [AGE_W-1:0] a2_age_reg;
-  reg [TAG_W-1:0] a2_tag_reg;
-  reg [1:0] a2_eew_reg;
-  reg [VL_W-1:0] a2_flat_reg;
-  reg [VL_W-1:0] a2_flat_end_reg;
-  reg [N-1:0] a2_active_reg;
-  reg [N*64-1:0] a2_addr_reg;
-
-  reg [N*64-1:0] a1_addr;
-  always @* begin
-    for (i = 0; i < N; i = i + 1) a1_addr[i*64+:64] = add_split(a1_p_reg[i*64+:64], a1_q_reg[i*64+:64]);
-  end
-
-  wire q_room;
-  wire a2_flushed = flush_valid && age_younger(a2_age_reg, flush_age);
-  wire a2_stopped = STORE == 0 && ((stop_valid && stop_age == a2_age_reg) || (stop2_valid && stop2_age == a2_age_reg));
-  wire a2_go = a2_valid_reg && q_room;
-  assign a2_accept = !a2_valid_reg || a2_go;
-
-  always @(posedge clk) begin
-    if (rst) a2_valid_reg <= 1'b0;
-    else if (a2_accept) a2_valid_reg <= a1_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (a2_accept && a1_valid_reg) begin
-      a2_first_reg <= a1_first_reg;
-      a2_last_reg <= a1_last_reg;
-      a2_kill_reg <= a1_kill_reg || a1_stopped;
-      a2_dead_reg <= a1_dead_reg || a1_flushed;
-      a2_age_reg <= a1_age_reg;
-      a2_tag_reg <= a1_tag_reg;
-      a2_eew_reg <= a1_eew_reg;
-      a2_flat_reg <= a1_flat_reg;
-      a2_flat_end_reg <= a1_flat_end_reg;
-      a2_active_reg <= a1_active_reg;
-      a2_addr_reg <= a1_addr;
-    end else begin
-      if (a2_flushed) a2_dead_reg <= 1'b1;
-      if (a2_stopped) a2_kill_reg <= 1'b1;
-    end
-  end
-
-  // links: an element may follow the previous active element of its op in one run
-  reg carry_valid_reg;
-  reg [57:0] carry_line_reg;
-  reg [5:0] carry_ofs_reg;
-  reg [63:0] carry_seen_reg;
-
-  reg [N-1:0] a2_near;
-  reg [N-1:0] a2_link;
-  reg [N-1:0] a2_misalign;
-  reg prev_valid;
-  reg [57:0] prev_line;
-  reg [5:0] prev_ofs;
-  reg [63:0] prev_seen;
-  wire [6:0] a2_bytes = 7'd1 << a2_eew_reg;
-  wire [2:0] a2_low_mask = (3'b001 << a2_eew_reg) - 3'b001;
-
-  always @* begin
-    prev_valid = carry_valid_reg && !a2_first_reg;
-    prev_line  = carry_line_reg;
-    prev_ofs   = carry_ofs_reg;
-    for (i = 0; i < N; i = i + 1) begin : near_build
-      reg [63:0] addr;
-      reg [6:0] prev_end;
-      reg order_ok;
-      addr = a2_addr_reg[i*64+:64];
-      prev_end = {1'b0, prev_ofs} + a2_bytes;
-      if (STORE != 0) order_ok = {1'b0, addr[5:0]} >= prev_end;
-      else order_ok = ({1'b0, addr[5:0]} >> BEAT_LOG) >= ({1'b0, prev_ofs} >> BEAT_LOG);
-      a2_near[i] = prev_valid && addr[63:6] == prev_line && order_ok;
-      a2_misalign[i] = (addr[2:0] & a2_low_mask) != 3'd0;
-      if (a2_active_reg[i]) begin
-        prev_valid = 1'b1;
-        prev_line  = addr[63:6];
-        prev_ofs   = addr[5:0];
-      end
-    end
-  end
-
-  // a load run holds one copy per line offset, so a repeated offset starts a new run
-  integer j;
-  always @* begin
-    for (i = 0; i < N; i = i + 1) begin : repeat_build
-      reg repeated;
-      reg in_run;
-      repeated = 1'b0;
-      in_run   = 1'b1;
-      for (j = N - 1; j >= 0; j = j - 1) begin
-        if (j < i) begin
-          if (in_run && a2_active_reg[j] && a2_addr_reg[j*64+:6] == a2_addr_reg[i*64+:6]) repeated = 1'b1;
-          if (a2_active_reg[j] && !a2_link[j]) in_run = 1'b0;
-        end
-      end
-      if (in_run && carry_seen_reg[a2_addr_reg[i*64+:6]]) repeated = 1'b1;
-      a2_link[i] = a2_near[i] && (STORE != 0 || !repeated);
-    end
-  end
-
-  always @* begin
-    prev_seen = carry_seen_reg;
-    for (i = 0; i < N; i = i + 1) begin
-      if (a2_active_reg[i]) begin
-        if (!a2_link[i]) prev_seen = 64'd0;
-        prev_seen[a2_addr_reg[i*64+:6]] = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      carry_valid_reg <= 1'b0;
-    end else if (a2_go) begin
-      carry_valid_reg <= prev_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a2_go) begin
-      carry_line_reg <= prev_line;
-      carry_ofs_reg  <= prev_ofs;
-      carry_seen_reg <= prev_seen;
-    end
-  end
-
-  // group queue, run builder and request register
-  wire runs_busy;
-
-  dvl_agen_runs #(
+  dvl_agen_elem_addr #(
+      .VLEN(VLEN),
+      .NLANES(NLANES),
+      .AXI_DATA_W(AXI_DATA_W),
+      .NTRK(NTRK),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .WBQ_DEPTH(WBQ_DEPTH),
+      .NRP(NRP),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .TLB_SP(TLB_SP),
+      .NWALK(NWALK),
       .NADDR(NADDR),
-      .VL_W(VL_W),
+      .NPARK(NPARK),
+      .PA_W(PA_W),
       .AGE_W(AGE_W),
-      .TAG_W(TAG_W),
+      .PREG_W(PREG_W),
+      .SIG_W(SIG_W),
       .STORE(STORE),
-      .RUN_MAX(RUN_MAX),
-      .MAP_W(MAP_W),
-      .COUNT_W(COUNT_W)
-  ) u_runs (
+      .TAG_W(TAG_W)
+  ) u_addr (
       .clk(clk),
       .rst(rst),
       .flush_valid(flush_valid),
@@ -763,21 +597,20 @@ module dvl_agen_elem #(
       .stop_age(stop_age),
       .stop2_valid(stop2_valid),
       .stop2_age(stop2_age),
-      .in_valid(a2_go),
-      .in_room(q_room),
-      .in_first(a2_first_reg),
-      .in_last(a2_last_reg),
-      .in_kill(a2_kill_reg || a2_stopped),
-      .in_dead(a2_dead_reg || a2_flushed),
-      .in_age(a2_age_reg),
-      .in_tag(a2_tag_reg),
-      .in_eew(a2_eew_reg),
-      .in_flat(a2_flat_reg),
-      .in_flat_end(a2_flat_end_reg),
-      .in_active(a2_active_reg),
-      .in_link(a2_link),
-      .in_misalign(a2_misalign),
-      .in_addr(a2_addr_reg),
+      .grp_valid(seq_go),
+      .grp_ready(a1_accept),
+      .grp_first(seq_first_reg),
+      .grp_last(seq_last),
+      .grp_kill(seq_kill),
+      .grp_dead(seq_dead_reg || seq_squash),
+      .grp_age(seq_age_reg),
+      .grp_tag(seq_tag_reg),
+      .grp_eew(seq_eew_reg),
+      .grp_flat(seq_flat_reg),
+      .grp_flat_end(seq_flat_end_reg),
+      .grp_active(grp_present & grp_mask),
+      .grp_p(grp_p),
+      .grp_q(grp_q),
       .req_valid(req_valid),
       .req_ready(req_ready),
       .req_age(req_age),
@@ -792,11 +625,10 @@ module dvl_agen_elem #(
       .req_map(req_map),
       .req_count(req_count),
       .req_eew(req_eew),
-      .busy(runs_busy)
+      .busy(addr_busy)
   );
 
-  assign busy = s0_valid_reg || seq_valid_reg || a1_valid_reg || a2_valid_reg || runs_busy || rdq_valid_reg
-      || rows_held != {HELD_W{1'b0}};
+  assign busy = s0_valid_reg || seq_valid_reg || addr_busy || rdq_valid_reg || rows_held != {HELD_W{1'b0}};
 
   wire unused_bits = &{1'b0, in_row_log, in_flat_end[FLAT_W-1:VL_W], in_mask_first[FLAT_W-1:GROW_W], in_mask_last[FLAT_W-1:GROW_W],
                        in_index_first[FLAT_W-1:GROW_W], in_index_last[FLAT_W-1:GROW_W], s0_flat_first[FLAT_W-1:VL_W], seq_index_bytes, index_bytes, mask_window, seq_mask_next};

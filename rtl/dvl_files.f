@@ -7,6 +7,7 @@ dvl_opq.v
 dvl_agen_gen.v
 dvl_agen_rows.v
 dvl_agen_runs.v
+dvl_agen_elem_addr.v
 dvl_agen_elem.v
 dvl_agen.v
 dvl_tlb_st.v
