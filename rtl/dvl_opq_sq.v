@@ -107,12 +107,14 @@ module dvl_opq_sq #(
     sq_kseg_ok_reg,
     sq_any_reg,
     sq_head_reg,
+    sq_tail_reg,
     sq_age_reg,
     sq_nf_reg,
     sq_kelem_reg,
     sq_kseg_reg,
     sq_lo_reg,
     sq_hi_reg,
+    p1_valid_reg,
     p1_line,
     p1_sq_reg,
     p1_lo_reg,
@@ -222,12 +224,14 @@ module dvl_opq_sq #(
   output [SQ_DEPTH-1:0] sq_kseg_ok_reg;
   output [SQ_DEPTH-1:0] sq_any_reg;
   output [SQ_W-1:0] sq_head_reg;
+  output [SQ_W-1:0] sq_tail_reg;
   output [SQ_DEPTH * AGE_W-1:0] sq_age_reg;
   output [SQ_DEPTH * 3-1:0] sq_nf_reg;
   output [SQ_DEPTH * VL_W-1:0] sq_kelem_reg;
   output [SQ_DEPTH * VL_W-1:0] sq_kseg_reg;
   output [SQ_DEPTH * 64-1:0] sq_lo_reg;
   output [SQ_DEPTH * 64-1:0] sq_hi_reg;
+  output p1_valid_reg;
   output p1_line;
   output [SQ_W-1:0] p1_sq_reg;
   output [63:0] p1_lo_reg;
