@@ -18,7 +18,9 @@ Decoded op fields
 -----------------
 
 ``dvl_opq`` decodes each micro-op once. The decoded fields travel with the
-op to the other units.
+op to the other units. The load queue and its start gate are placed in
+``dvl_opq_lq``, the store queue with its pass selection and pass-1 record in
+``dvl_opq_sq``, and the completion arbiter in ``dvl_opq_cpl``.
 
 .. list-table::
    :header-rows: 1
@@ -270,8 +272,9 @@ Element generator pipeline
    * - request
      - one request register in front of the TLB port and the slot ring
 
-The group queue, the run builder and the request register are placed in
-their own module (``dvl_agen_runs``). An indexed op whose index row is
+Stages A1 and A2 with the element links are placed in
+``dvl_agen_elem_addr``, which also contains the group queue, the run builder
+and the request register (``dvl_agen_runs``). An indexed op whose index row is
 narrower than NADDR indices (one lane with 64-bit indices) uses groups of as
 many elements as one row holds.
 
@@ -457,7 +460,10 @@ windows of NLANES consecutive lane words, one window per cycle, with data
 bytes from the source and all ones in the fill bytes. A partial lane word at
 the end of a region is carried into the next item of the op and merged with
 it, so a misaligned unit-stride line costs no extra cycle. The carried word
-is written on its own when the next item does not start in it.
+is written on its own when the next item does not start in it. The
+descriptor queue and the load completion are placed in ``dvl_ldal_wbq``, and
+stage 2 with the carried word and the lane write registers in
+``dvl_ldal_lane``.
 
 .. list-table::
    :header-rows: 1

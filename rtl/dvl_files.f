@@ -1,14 +1,20 @@
 +incdir+.
 dvl_ram_1r1w.v
+dvl_opq_lq.v
+dvl_opq_sq.v
+dvl_opq_cpl.v
 dvl_opq.v
 dvl_agen_gen.v
 dvl_agen_rows.v
 dvl_agen_runs.v
+dvl_agen_elem_addr.v
 dvl_agen_elem.v
 dvl_agen.v
 dvl_tlb_st.v
 dvl_tlb.v
 dvl_trk.v
+dvl_ldal_wbq.v
+dvl_ldal_lane.v
 dvl_ldal.v
 dvl_ldal_word.v
 dvl_ldal_gather.v
