@@ -209,10 +209,8 @@ module dvl_ldal #(
   // descriptor queue state
   wire [WBQ_DEPTH-1:0] squashed;
   wire [WBQ_DEPTH-1:0] wbq_valid_reg;
-  wire [WBQ_W-1:0] wbq_wr_reg;
   wire [WBQ_W-1:0] wbq_rd_reg;
   wire [WBQ_W-1:0] wbq_cur_reg;
-  wire wbq_pop;
   wire rd_pending;
 
   wire cur_squash = squashed[wbq_cur_reg];
@@ -475,10 +473,6 @@ module dvl_ldal #(
   wire i_load = seg_item ? seg_emit : take && send;
 
   // stage 2 and the lane writes
-  wire [POS_W-1:0] i_lo_reg;
-  wire [POS_W-1:0] i_hi_reg;
-  wire i_valid_reg;
-  wire [WBQ_W-1:0] lwr_idx_reg;
   wire lane_idle;
 
   dvl_ldal_lane #(
@@ -527,10 +521,6 @@ module dvl_ldal #(
       .m_lwr_row(m_lwr_row),
       .m_lwr_data(m_lwr_data),
       .m_lwr_be(m_lwr_be),
-      .i_valid_reg(i_valid_reg),
-      .i_lo_reg(i_lo_reg),
-      .i_hi_reg(i_hi_reg),
-      .lwr_idx_reg(lwr_idx_reg),
       .lane_idle(lane_idle)
   );
 
@@ -605,10 +595,8 @@ module dvl_ldal #(
       .rd_pending(rd_pending),
       .squashed(squashed),
       .wbq_valid_reg(wbq_valid_reg),
-      .wbq_wr_reg(wbq_wr_reg),
       .wbq_rd_reg(wbq_rd_reg),
-      .wbq_cur_reg(wbq_cur_reg),
-      .wbq_pop(wbq_pop)
+      .wbq_cur_reg(wbq_cur_reg)
   );
 
   // head op state
@@ -648,8 +636,5 @@ module dvl_ldal #(
       error_elem[SP_W-1:VL_W], first_line_elem[SP_W-1:VL_W], first_bytes[SP_W-1], error_bytes[SP_W-1],
       beat_end[SP_W-1], cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1],
       vstart_bytes[SP_W-1], beat_start[SP_W-1], last_line_elem[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any};
-
-  // descriptor and write path state read only by the bound checker
-  wire unused_state = &{1'b0, wbq_wr_reg, wbq_pop, i_valid_reg, i_lo_reg, i_hi_reg, lwr_idx_reg};
 
 endmodule

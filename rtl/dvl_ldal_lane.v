@@ -50,10 +50,6 @@ module dvl_ldal_lane #(
     m_lwr_data,
     m_lwr_be,
 
-    i_valid_reg,
-    i_lo_reg,
-    i_hi_reg,
-    lwr_idx_reg,
     lane_idle
 );
 
@@ -103,10 +99,6 @@ module dvl_ldal_lane #(
   output [8 * NLANES-1:0] m_lwr_be;
 
   // write path state
-  output i_valid_reg;
-  output [POS_W-1:0] i_lo_reg;
-  output [POS_W-1:0] i_hi_reg;
-  output [WBQ_W-1:0] lwr_idx_reg;
   output lane_idle;
 
   // word n of the rotated source and its map byte

@@ -73,10 +73,8 @@ module dvl_ldal_wbq #(
     rd_pending,
     squashed,
     wbq_valid_reg,
-    wbq_wr_reg,
     wbq_rd_reg,
-    wbq_cur_reg,
-    wbq_pop
+    wbq_cur_reg
 );
 
   `include "dvl_params.vh"
@@ -145,10 +143,8 @@ module dvl_ldal_wbq #(
   input rd_pending;
   output [WBQ_DEPTH-1:0] squashed;
   output [WBQ_DEPTH-1:0] wbq_valid_reg;
-  output [WBQ_W-1:0] wbq_wr_reg;
   output [WBQ_W-1:0] wbq_rd_reg;
   output [WBQ_W-1:0] wbq_cur_reg;
-  output wbq_pop;
 
   integer i;
 

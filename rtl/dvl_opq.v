@@ -363,36 +363,13 @@ module dvl_opq #(
   // queue state
   wire lq_full;
   wire [LQ_DEPTH-1:0] lq_valid_reg;
-  wire [LQ_W-1:0] lq_head_reg;
-  wire [LQ_W-1:0] lq_tail_reg;
-  wire [LQ_DEPTH * AGE_W-1:0] lq_age_reg;
-  wire [LQ_DEPTH * (`DVL_MODE_W)-1:0] lq_mode_reg;
-  wire [LQ_DEPTH-1:0] lq_known_reg;
-  wire [SQ_DEPTH-1:0] ld_block;
-  wire [LQ_W-1:0] check_index_reg;
-  wire [SQ_DEPTH-1:0] first_clear_reg;
-  wire [SQ_DEPTH-1:0] second_clear_reg;
   wire sq_full;
   wire [SQ_DEPTH-1:0] sq_valid_reg;
-  wire [SQ_DEPTH-1:0] sq_p1_started_reg;
   wire [SQ_DEPTH-1:0] sq_p1_done_reg;
-  wire [SQ_DEPTH-1:0] sq_p2_started_reg;
-  wire [SQ_DEPTH-1:0] sq_fault_reg;
-  wire [SQ_DEPTH-1:0] sq_kseg_ok_reg;
   wire [SQ_DEPTH-1:0] sq_any_reg;
-  wire [SQ_W-1:0] sq_head_reg;
-  wire [SQ_W-1:0] sq_tail_reg;
   wire [SQ_DEPTH * AGE_W-1:0] sq_age_reg;
-  wire [SQ_DEPTH * 3-1:0] sq_nf_reg;
-  wire [SQ_DEPTH * VL_W-1:0] sq_kelem_reg;
-  wire [SQ_DEPTH * VL_W-1:0] sq_kseg_reg;
   wire [SQ_DEPTH * 64-1:0] sq_lo_reg;
   wire [SQ_DEPTH * 64-1:0] sq_hi_reg;
-  wire p1_valid_reg;
-  wire p1_line;
-  wire [SQ_W-1:0] p1_sq_reg;
-  wire [63:0] p1_lo_reg;
-  wire [63:0] p1_hi_reg;
   wire sq_idle;
 
   // oldest store at completion
@@ -481,16 +458,7 @@ module dvl_opq #(
       .ld_op_vd(ld_op_vd),
       .ld_op_vs2(ld_op_vs2),
       .ld_op_v0(ld_op_v0),
-      .lq_valid_reg(lq_valid_reg),
-      .lq_head_reg(lq_head_reg),
-      .lq_tail_reg(lq_tail_reg),
-      .lq_age_reg(lq_age_reg),
-      .lq_mode_reg(lq_mode_reg),
-      .lq_known_reg(lq_known_reg),
-      .ld_block(ld_block),
-      .check_index_reg(check_index_reg),
-      .first_clear_reg(first_clear_reg),
-      .second_clear_reg(second_clear_reg)
+      .lq_valid_reg(lq_valid_reg)
   );
 
   dvl_opq_sq #(
@@ -585,25 +553,11 @@ module dvl_opq #(
       .sq_head_kseg(sq_head_kseg),
       .sq_head_tval(sq_head_tval),
       .sq_valid_reg(sq_valid_reg),
-      .sq_p1_started_reg(sq_p1_started_reg),
       .sq_p1_done_reg(sq_p1_done_reg),
-      .sq_p2_started_reg(sq_p2_started_reg),
-      .sq_fault_reg(sq_fault_reg),
-      .sq_kseg_ok_reg(sq_kseg_ok_reg),
       .sq_any_reg(sq_any_reg),
-      .sq_head_reg(sq_head_reg),
-      .sq_tail_reg(sq_tail_reg),
       .sq_age_reg(sq_age_reg),
-      .sq_nf_reg(sq_nf_reg),
-      .sq_kelem_reg(sq_kelem_reg),
-      .sq_kseg_reg(sq_kseg_reg),
       .sq_lo_reg(sq_lo_reg),
       .sq_hi_reg(sq_hi_reg),
-      .p1_valid_reg(p1_valid_reg),
-      .p1_line(p1_line),
-      .p1_sq_reg(p1_sq_reg),
-      .p1_lo_reg(p1_lo_reg),
-      .p1_hi_reg(p1_hi_reg),
       .sq_idle(sq_idle)
   );
 
@@ -665,11 +619,5 @@ module dvl_opq #(
   assign idle = !(|lq_valid_reg) && sq_idle && !m_cpl_valid;
 
   wire unused_bits = &{1'b0, s_uop_vsew[2], data_log[3:2], index_log[3:2], mask_round[2:0]};
-
-  // queue state read only by the bound checker and the formal harness
-  wire unused_state = &{1'b0, lq_head_reg, lq_age_reg, lq_mode_reg, lq_known_reg, ld_block, sq_p1_started_reg,
-      sq_p2_started_reg, sq_fault_reg, sq_kseg_ok_reg, sq_head_reg, sq_nf_reg, sq_kelem_reg, sq_kseg_reg, p1_line,
-      p1_sq_reg, p1_lo_reg, p1_hi_reg, lq_tail_reg, sq_tail_reg, p1_valid_reg, check_index_reg, first_clear_reg,
-      second_clear_reg};
 
 endmodule

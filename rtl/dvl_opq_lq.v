@@ -78,16 +78,7 @@ module dvl_opq_lq #(
     ld_op_vs2,
     ld_op_v0,
 
-    lq_valid_reg,
-    lq_head_reg,
-    lq_tail_reg,
-    lq_age_reg,
-    lq_mode_reg,
-    lq_known_reg,
-    ld_block,
-    check_index_reg,
-    first_clear_reg,
-    second_clear_reg
+    lq_valid_reg
 );
 
   `include "dvl_params.vh"
@@ -160,15 +151,6 @@ module dvl_opq_lq #(
 
   // queue state
   output [LQ_DEPTH-1:0] lq_valid_reg;
-  output [LQ_W-1:0] lq_head_reg;
-  output [LQ_W-1:0] lq_tail_reg;
-  output [LQ_DEPTH * AGE_W-1:0] lq_age_reg;
-  output [LQ_DEPTH * (`DVL_MODE_W)-1:0] lq_mode_reg;
-  output [LQ_DEPTH-1:0] lq_known_reg;
-  output [SQ_DEPTH-1:0] ld_block;
-  output [LQ_W-1:0] check_index_reg;
-  output [SQ_DEPTH-1:0] first_clear_reg;
-  output [SQ_DEPTH-1:0] second_clear_reg;
 
   function automatic [LQ_CNT_W-1:0] count_lq;
     input [LQ_DEPTH-1:0] bits;

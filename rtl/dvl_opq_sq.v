@@ -100,25 +100,11 @@ module dvl_opq_sq #(
     sq_head_tval,
 
     sq_valid_reg,
-    sq_p1_started_reg,
     sq_p1_done_reg,
-    sq_p2_started_reg,
-    sq_fault_reg,
-    sq_kseg_ok_reg,
     sq_any_reg,
-    sq_head_reg,
-    sq_tail_reg,
     sq_age_reg,
-    sq_nf_reg,
-    sq_kelem_reg,
-    sq_kseg_reg,
     sq_lo_reg,
     sq_hi_reg,
-    p1_valid_reg,
-    p1_line,
-    p1_sq_reg,
-    p1_lo_reg,
-    p1_hi_reg,
     sq_idle
 );
 
@@ -217,25 +203,11 @@ module dvl_opq_sq #(
 
   // queue state
   output [SQ_DEPTH-1:0] sq_valid_reg;
-  output [SQ_DEPTH-1:0] sq_p1_started_reg;
   output [SQ_DEPTH-1:0] sq_p1_done_reg;
-  output [SQ_DEPTH-1:0] sq_p2_started_reg;
-  output [SQ_DEPTH-1:0] sq_fault_reg;
-  output [SQ_DEPTH-1:0] sq_kseg_ok_reg;
   output [SQ_DEPTH-1:0] sq_any_reg;
-  output [SQ_W-1:0] sq_head_reg;
-  output [SQ_W-1:0] sq_tail_reg;
   output [SQ_DEPTH * AGE_W-1:0] sq_age_reg;
-  output [SQ_DEPTH * 3-1:0] sq_nf_reg;
-  output [SQ_DEPTH * VL_W-1:0] sq_kelem_reg;
-  output [SQ_DEPTH * VL_W-1:0] sq_kseg_reg;
   output [SQ_DEPTH * 64-1:0] sq_lo_reg;
   output [SQ_DEPTH * 64-1:0] sq_hi_reg;
-  output p1_valid_reg;
-  output p1_line;
-  output [SQ_W-1:0] p1_sq_reg;
-  output [63:0] p1_lo_reg;
-  output [63:0] p1_hi_reg;
   output sq_idle;
 
   function automatic [SQ_CNT_W-1:0] count_sq;

@@ -406,4 +406,12 @@ bind dvl_ldal dvl_ldal_checker #(
     .AGE_W(AGE_W),
     .PREG_W(PREG_W),
     .SIG_W(SIG_W)
-) u_ldal_checker (.*);
+) u_ldal_checker (
+    .*,
+    .wbq_wr_reg(u_wbq.wbq_wr_reg),
+    .wbq_pop(u_wbq.wbq_pop),
+    .i_valid_reg(u_lane.i_valid_reg),
+    .i_lo_reg(u_lane.i_lo_reg),
+    .i_hi_reg(u_lane.i_hi_reg),
+    .lwr_idx_reg(u_lane.lwr_idx_reg)
+);

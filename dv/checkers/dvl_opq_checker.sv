@@ -116,9 +116,9 @@ module dvl_opq_checker #(
 
   // nothing lost: the tail is the first free entry behind the queued ones
   a_lq_tail :
-  assert property (dvl_opq.lq_tail_reg == LQ_W'(lq_head_reg + $countones(lq_valid_reg)));
+  assert property (dvl_opq.u_lq.lq_tail_reg == LQ_W'(lq_head_reg + $countones(lq_valid_reg)));
   a_sq_tail :
-  assert property (dvl_opq.sq_tail_reg == SQ_W'(sq_head_reg + $countones(sq_valid_reg)));
+  assert property (dvl_opq.u_sq.sq_tail_reg == SQ_W'(sq_head_reg + $countones(sq_valid_reg)));
 
   // load start
   a_start_ready :
@@ -146,7 +146,7 @@ module dvl_opq_checker #(
       assert property (lq_valid_reg[here] |-> lq_valid_reg[prev]);
       a_lq_order :
       assert property (lq_valid_reg[here] |-> age_younger(
-          dvl_opq.lq_age_reg[here*AGE_W+:AGE_W], dvl_opq.lq_age_reg[prev*AGE_W+:AGE_W]
+          dvl_opq.u_lq.lq_age_reg[here*AGE_W+:AGE_W], dvl_opq.u_lq.lq_age_reg[prev*AGE_W+:AGE_W]
       ));
     end
     for (i = 1; i < SQ_DEPTH; i = i + 1) begin : g_sq
@@ -178,7 +178,7 @@ module dvl_opq_checker #(
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin : g_lq_flush
       a_lq_flushed :
       assert property (s_flush_valid |=> !(lq_valid_reg[i] && age_younger(
-          dvl_opq.lq_age_reg[i*AGE_W+:AGE_W], $past(s_flush_age)
+          dvl_opq.u_lq.lq_age_reg[i*AGE_W+:AGE_W], $past(s_flush_age)
       )));
     end
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin : g_sq_state
@@ -194,41 +194,41 @@ module dvl_opq_checker #(
       a_fault_kept :
       assert property (sq_valid_reg[i] && sq_fault_reg[i] && !(st_cpl_valid && st_cpl_ready && i == sq_head_reg)
                        && !s_flush_valid |=> sq_fault_reg[i] && $stable(
-          dvl_opq.sq_kelem_reg[i*VL_W+:VL_W]
+          dvl_opq.u_sq.sq_kelem_reg[i*VL_W+:VL_W]
       ));
 
       // the segment of a pass-1 fault holds the faulting flat element
       a_kseg_bounds :
       assert property (sq_valid_reg[i] && sq_fault_reg[i] && sq_kseg_ok_reg[i]
-                       |-> seg_holds(dvl_opq.sq_kseg_reg[i*VL_W+:VL_W], dvl_opq.sq_nf_reg[i*3+:3],
-                                     dvl_opq.sq_kelem_reg[i*VL_W+:VL_W]));
+                       |-> seg_holds(dvl_opq.u_sq.sq_kseg_reg[i*VL_W+:VL_W], dvl_opq.u_sq.sq_nf_reg[i*3+:3],
+                                     dvl_opq.u_sq.sq_kelem_reg[i*VL_W+:VL_W]));
     end
 
     // strided and indexed loads have no virtual range and rely on the line signature
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin : g_lq_range
       a_range_contiguous_only :
-      assert property (lq_valid_reg[i] && dvl_opq.lq_known_reg[i]
-                       |-> dvl_opq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_STRIDE
-                       && dvl_opq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_IDXU
-                       && dvl_opq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_IDXO);
+      assert property (lq_valid_reg[i] && dvl_opq.u_lq.lq_known_reg[i]
+                       |-> dvl_opq.u_lq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_STRIDE
+                       && dvl_opq.u_lq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_IDXU
+                       && dvl_opq.u_lq.lq_mode_reg[i*`DVL_MODE_W+:`DVL_MODE_W] != `DVL_MODE_IDXO);
     end
   endgenerate
 
   // a pass-1 request gives the lowest and highest active byte, and the store range takes the
   // minimum and maximum over the requests below the fault
   a_p1_request_ordered :
-  assert property (dvl_opq.p1_line |-> dvl_opq.p1_lo_reg <= dvl_opq.p1_hi_reg);
+  assert property (dvl_opq.u_sq.p1_line |-> dvl_opq.u_sq.p1_lo_reg <= dvl_opq.u_sq.p1_hi_reg);
   a_p1_range_grows :
-  assert property (dvl_opq.p1_line && !s_flush_valid |=> dvl_opq.sq_any_reg[$past(
-      dvl_opq.p1_sq_reg
+  assert property (dvl_opq.u_sq.p1_line && !s_flush_valid |=> dvl_opq.sq_any_reg[$past(
+      dvl_opq.u_sq.p1_sq_reg
   )] && dvl_opq.sq_lo_reg[$past(
-      dvl_opq.p1_sq_reg
+      dvl_opq.u_sq.p1_sq_reg
   )*64+:64] <= $past(
-      dvl_opq.p1_lo_reg
+      dvl_opq.u_sq.p1_lo_reg
   ) && dvl_opq.sq_hi_reg[$past(
-      dvl_opq.p1_sq_reg
+      dvl_opq.u_sq.p1_sq_reg
   )*64+:64] >= $past(
-      dvl_opq.p1_hi_reg
+      dvl_opq.u_sq.p1_hi_reg
   ));
 
   a_idle_empty :
@@ -279,13 +279,13 @@ bind dvl_opq dvl_opq_checker #(
     .sth_committed(sth_committed),
     .idle(idle),
     .lq_valid_reg(lq_valid_reg),
-    .lq_head_reg(lq_head_reg),
+    .lq_head_reg(u_lq.lq_head_reg),
     .sq_valid_reg(sq_valid_reg),
-    .sq_p1_started_reg(sq_p1_started_reg),
+    .sq_p1_started_reg(u_sq.sq_p1_started_reg),
     .sq_p1_done_reg(sq_p1_done_reg),
-    .sq_p2_started_reg(sq_p2_started_reg),
-    .sq_fault_reg(sq_fault_reg),
-    .sq_kseg_ok_reg(sq_kseg_ok_reg),
-    .sq_head_reg(sq_head_reg),
-    .ld_block(ld_block)
+    .sq_p2_started_reg(u_sq.sq_p2_started_reg),
+    .sq_fault_reg(u_sq.sq_fault_reg),
+    .sq_kseg_ok_reg(u_sq.sq_kseg_ok_reg),
+    .sq_head_reg(u_sq.sq_head_reg),
+    .ld_block(u_lq.ld_block)
 );

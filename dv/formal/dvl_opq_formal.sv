@@ -271,13 +271,13 @@ module dvl_opq_formal (
 
   wire [LQ_DEPTH-1:0] lq_valid = dut.lq_valid_reg;
   wire [SQ_DEPTH-1:0] sq_valid = dut.sq_valid_reg;
-  wire lq_head = dut.lq_head_reg;
-  wire sq_head = dut.sq_head_reg;
+  wire lq_head = dut.u_lq.lq_head_reg;
+  wire sq_head = dut.u_sq.sq_head_reg;
 
   function automatic [AGE_W-1:0] lq_age;
     input integer index;
     begin
-      lq_age = dut.lq_age_reg[index*AGE_W+:AGE_W];
+      lq_age = dut.u_lq.lq_age_reg[index*AGE_W+:AGE_W];
     end
   endfunction
 
@@ -326,9 +326,9 @@ module dvl_opq_formal (
       if (s_commit_valid)
         assume (issue_age - 1'b1 - s_commit_age < WINDOW && s_commit_age - commit_age < WINDOW);
       if (p1_valid)
-        assume (sq_valid[p1_sq] && dut.sq_p1_started_reg[p1_sq] && !dut.sq_p1_done_reg[p1_sq]);
+        assume (sq_valid[p1_sq] && dut.u_sq.sq_p1_started_reg[p1_sq] && !dut.sq_p1_done_reg[p1_sq]);
       if (st_cpl_valid)
-        assume (sth_valid && st_cpl_age == sth_age && dut.sq_p2_started_reg[sq_head]);
+        assume (sth_valid && st_cpl_age == sth_age && dut.u_sq.sq_p2_started_reg[sq_head]);
     end
   end
 
@@ -341,8 +341,8 @@ module dvl_opq_formal (
     flushed_age <= s_flush_age;
   end
 
-  wire check_head = dut.check_index_reg;
-  wire check_second = dut.check_index_reg + 1'b1;
+  wire check_head = dut.u_lq.check_index_reg;
+  wire check_second = dut.u_lq.check_index_reg + 1'b1;
 
   genvar i;
   generate
@@ -364,11 +364,11 @@ module dvl_opq_formal (
           store_window : assert (issue_age - 1'b1 - sq_age(i) < WINDOW);
 
           // strengthening: a registered clear of an older store means its pass 1 is done
-          if (lq_valid[lq_head] && check_head == lq_head && dut.first_clear_reg[i] && age_younger(
+          if (lq_valid[lq_head] && check_head == lq_head && dut.u_lq.first_clear_reg[i] && age_younger(
                   lq_age(check_head), sq_age(i)
               ))
             first_clear_done : assert (dut.sq_p1_done_reg[i]);
-          if (lq_valid[lq_head] && check_second == lq_head && dut.second_clear_reg[i] && age_younger(
+          if (lq_valid[lq_head] && check_second == lq_head && dut.u_lq.second_clear_reg[i] && age_younger(
                   lq_age(check_second), sq_age(i)
               ))
             second_clear_done : assert (dut.sq_p1_done_reg[i]);
@@ -378,9 +378,9 @@ module dvl_opq_formal (
           if (ld_start && sq_valid[i] && age_younger(ld_op_age, sq_age(i)))
             start_after_pass1 : assert (dut.sq_p1_done_reg[i]);
           pass1_done_started :
-          assert (!(sq_valid[i] && dut.sq_p1_done_reg[i] && !dut.sq_p1_started_reg[i]));
+          assert (!(sq_valid[i] && dut.sq_p1_done_reg[i] && !dut.u_sq.sq_p1_started_reg[i]));
           pass2_after_pass1 :
-          assert (!(sq_valid[i] && dut.sq_p2_started_reg[i] && !dut.sq_p1_done_reg[i]));
+          assert (!(sq_valid[i] && dut.u_sq.sq_p2_started_reg[i] && !dut.sq_p1_done_reg[i]));
         end
       end
     end
@@ -399,30 +399,30 @@ module dvl_opq_formal (
 
       // pass 1 in queue order, pass 2 only for the oldest store, each once
       pass1_in_order :
-      assert (!(sq_valid[sq_second] && dut.sq_p1_started_reg[sq_second]
-                                 && !dut.sq_p1_started_reg[sq_head]));
-      pass2_head_only : assert (!(sq_valid[sq_second] && dut.sq_p2_started_reg[sq_second]));
+      assert (!(sq_valid[sq_second] && dut.u_sq.sq_p1_started_reg[sq_second]
+                                 && !dut.u_sq.sq_p1_started_reg[sq_head]));
+      pass2_head_only : assert (!(sq_valid[sq_second] && dut.u_sq.sq_p2_started_reg[sq_second]));
       if (st_op_valid) store_op_entry : assert (sq_valid[st_op_sq]);
       if (st_op_valid && st_op_pass2)
         pass2_head : assert (st_op_sq == sq_head && dut.sq_p1_done_reg[st_op_sq]);
-      if (st_op_valid && !st_op_pass2) pass1_fresh : assert (!dut.sq_p1_started_reg[st_op_sq]);
+      if (st_op_valid && !st_op_pass2) pass1_fresh : assert (!dut.u_sq.sq_p1_started_reg[st_op_sq]);
 
       // strengthening: held store requests and registered pass-1 results
-      if (st_op_valid && st_op_pass2) pass2_fresh : assert (!dut.sq_p2_started_reg[st_op_sq]);
+      if (st_op_valid && st_op_pass2) pass2_fresh : assert (!dut.u_sq.sq_p2_started_reg[st_op_sq]);
       if (st_op_valid && !st_op_pass2)
-        pass1_next : assert (st_op_sq == sq_head || dut.sq_p1_started_reg[sq_head]);
-      if (dut.p1_valid_reg)
-        p1_held_entry : assert (sq_valid[dut.p1_sq_reg] && dut.sq_p1_started_reg[dut.p1_sq_reg]);
+        pass1_next : assert (st_op_sq == sq_head || dut.u_sq.sq_p1_started_reg[sq_head]);
+      if (dut.u_sq.p1_valid_reg)
+        p1_held_entry : assert (sq_valid[dut.u_sq.p1_sq_reg] && dut.u_sq.sq_p1_started_reg[dut.u_sq.p1_sq_reg]);
 
       // loads start from the head of the load queue
       if (ld_start) start_head : assert (lq_valid[lq_head] && ld_op_age == lq_age(lq_head));
 
       // nothing lost: the tail is the first free entry behind the queued ones
       lq_tail :
-      assert (dut.lq_tail_reg == lq_head + (lq_valid[lq_head] && lq_valid[lq_second]
+      assert (dut.u_lq.lq_tail_reg == lq_head + (lq_valid[lq_head] && lq_valid[lq_second]
                         ? 1'b0 : lq_valid[lq_head]));
       sq_tail :
-      assert (dut.sq_tail_reg == sq_head + (sq_valid[sq_head] && sq_valid[sq_second]
+      assert (dut.u_sq.sq_tail_reg == sq_head + (sq_valid[sq_head] && sq_valid[sq_second]
                         ? 1'b0 : sq_valid[sq_head]));
     end
   end
