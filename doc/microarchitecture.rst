@@ -378,15 +378,22 @@ so its T1 lookup comes after the array write. When it leaves while F1
 still holds its walk and that walk faulted, the fault is passed to it with
 the release, so it takes the fault in T2 without a second walk. Requests
 that wait for a free slot leave ahead of every other ready request, which
-lets a slot freed by F1 be taken again by the T2 two cycles later. Among
-ready requests of one kind the lowest park entry leaves first, not the
-oldest, so a waiter for a slot can lose a freed slot to a younger one more
-than once. Under a steady stream of misses a slot therefore starts a walk every L + 4 cycles,
+lets a slot freed by F1 be taken again by the T2 two cycles later.
+
+Among ready requests of one kind the oldest leaves first, so a freed slot
+goes to the oldest waiter. The park queue keeps the order of its entries as
+a matrix of older-than bits, written when an entry is taken from the
+compare of the new age with the age of every other entry. Requests of one
+op share an age and arrive in element order, so between equal ages the
+entry taken first counts as older. The release then needs no age compare. Every waiter for
+a slot is still woken by each response, and the waiters that find the slot
+taken pass T1 and T2 again and park once more.
+
+Under a steady stream of misses a slot starts a walk every L + 4 cycles,
 where L is the walker's latency from request to response. With one
 element in 16 missing behind a 40-cycle walk, the gather test
-(``perf_gather_miss``, ``make perf``) measures 0.644 elements per cycle
-(seed 1) and 0.659 (seed 2) in the server build and 0.234 (seed 1) in the
-edge build.
+(``perf_gather_miss``, ``make perf``) measures 0.726 elements per cycle
+on seeds 1 and 2 in the server build and 0.234 (seed 1) in the edge build.
 
 A request whose T1 lookup falls in a cycle in which the array is written
 (a fill, an sfence.vma or a flush) is parked ready in T2 and goes through

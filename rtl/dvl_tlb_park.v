@@ -85,26 +85,53 @@ module dvl_tlb_park #(
   reg     [        NPARK*64-1:0] vaddr_reg;
   reg     [    NPARK*SLOT_W-1:0] slot_reg;
 
+  // entry order, bit i*NPARK+j set when entry i is older than entry j
+  reg     [     NPARK*NPARK-1:0] older_reg;
+
   // free entry and release choice
   reg     [          PARK_W-1:0] free_index;
   reg     [          PARK_W-1:0] pick_index;
   wire    [           NPARK-1:0] release_ready;
   wire    [           NPARK-1:0] release_slot_wait;
-  wire    [           NPARK-1:0] release_pool;
+  reg     [           NPARK-1:0] oldest_ready;
+  reg     [           NPARK-1:0] oldest_slot_wait;
+  wire    [           NPARK-1:0] pick_hot;
   integer                        i;
+  integer                        j;
 
-  // A request that waits for a walk slot is released first, so that a slot freed by a walk
-  // response is taken again as early as possible.
   assign release_ready = parked_reg & ready_reg;
   assign release_slot_wait = release_ready & wait_slot_reg;
-  assign release_pool = (|release_slot_wait) ? release_slot_wait : release_ready;
 
   always @* begin
     free_index = {PARK_W{1'b0}};
-    pick_index = {PARK_W{1'b0}};
     for (i = NPARK - 1; i >= 0; i = i - 1) begin
       if (!own_reg[i]) free_index = i[PARK_W-1:0];
-      if (release_pool[i]) pick_index = i[PARK_W-1:0];
+    end
+  end
+
+  // The order is kept as a matrix written at allocation, so the release picks the oldest entry
+  // with one and-or level and no age compare.
+  always @* begin
+    for (i = 0; i < NPARK; i = i + 1) begin
+      oldest_ready[i] = release_ready[i];
+      oldest_slot_wait[i] = release_slot_wait[i];
+      for (j = 0; j < NPARK; j = j + 1) begin
+        if (j != i && older_reg[j*NPARK+i]) begin
+          oldest_ready[i] = oldest_ready[i] && !release_ready[j];
+          oldest_slot_wait[i] = oldest_slot_wait[i] && !release_slot_wait[j];
+        end
+      end
+    end
+  end
+
+  // A request that waits for a walk slot is released first, so that a slot freed by a walk
+  // response is taken again as early as possible.
+  assign pick_hot = (|release_slot_wait) ? oldest_slot_wait : oldest_ready;
+
+  always @* begin
+    pick_index = {PARK_W{1'b0}};
+    for (i = 0; i < NPARK; i = i + 1) begin
+      if (pick_hot[i]) pick_index = pick_index | i[PARK_W-1:0];
     end
   end
 
@@ -215,6 +242,33 @@ module dvl_tlb_park #(
         ni_reg[free_index] <= 1'b0;
         fault_reg[free_index] <= 1'b0;
         fault_page_reg[free_index] <= 1'b0;
+      end
+    end
+  end
+
+  // order at allocation, later among equal ages because the requests of one op arrive in
+  // element order
+  wire [NPARK-1:0] alloc_hot = alloc_valid ? ({{(NPARK - 1) {1'b0}}, 1'b1} << free_index) : {NPARK{1'b0}};
+  reg [NPARK-1:0] alloc_older;
+  integer o;
+  integer r;
+  integer c;
+
+  always @* begin
+    for (o = 0; o < NPARK; o = o + 1) begin
+      alloc_older[o] = age_younger(age_reg[o*AGE_W+:AGE_W], alloc_age);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      older_reg <= {NPARK * NPARK{1'b0}};
+    end else begin
+      for (r = 0; r < NPARK; r = r + 1) begin
+        for (c = 0; c < NPARK; c = c + 1) begin
+          if (r != c && alloc_hot[r]) older_reg[r*NPARK+c] <= alloc_older[c];
+          else if (r != c && alloc_hot[c]) older_reg[r*NPARK+c] <= !alloc_older[r];
+        end
       end
     end
   end

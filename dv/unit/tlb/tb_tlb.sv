@@ -371,6 +371,9 @@ module tb_tlb #(
 
   pending_t walks[$];
   bit walker_hold = 0;
+  // responses still allowed while the walker is held
+  int walker_allow = 0;
+  u64 walk_req_log[$];
   int walk_lat_max = 20;
   int ready_pct = 80;
   int walks_done = 0;
@@ -661,16 +664,18 @@ module tb_tlb #(
       m_ptw_rsp_valid <= 0;
       if (m_ptw_req_valid && m_ptw_req_ready) begin
         pending_t p;
+        walk_req_log.push_back(u64'(m_ptw_req_vpn));
         p.id = int'(m_ptw_req_id);
         p.due = cycle + $urandom_range(1, walk_lat_max);
         p.result = walk_lookup(u64'(m_ptw_req_vpn));
         walks.push_back(p);
       end
-      if (!walker_hold && walks.size() > 0) begin
+      if ((!walker_hold || walker_allow > 0) && walks.size() > 0) begin
         automatic int ready[$];
         for (int i = 0; i < walks.size(); i++) if (walks[i].due <= cycle) ready.push_back(i);
         if (ready.size() > 0) begin
           automatic int k = ready[$urandom_range(0, ready.size() - 1)];
+          if (walker_hold) walker_allow--;
           m_ptw_rsp_valid <= 1;
           m_ptw_rsp_id <= WALK_W'(walks[k].id);
           m_ptw_rsp_status <= walks[k].result.status;
@@ -1115,6 +1120,55 @@ module tb_tlb #(
     end
   endtask
 
+  // Requests that find every walk slot busy take the freed slots oldest first. They arrive
+  // youngest first, with two of one age, so the lowest park entry is never the oldest.
+  task automatic slot_order_cases();
+    u64 vpn = 64'h5a5a_0;
+    int waiters = (NPARK - NWALK < 4) ? NPARK - NWALK : 4;
+    bit [AGE_W-1:0] ages[3];
+    int arrival[4] = '{2, 1, 0, 1};
+    int expected[4] = '{2, 1, 3, 0};
+    $display("[tb] walk slot waiters in age order");
+    for (int k = 0; k < 3; k++) ages[k] = new_age();
+    walker_hold = 1;
+    for (int k = 0; k < NWALK; k++) begin
+      table4k[vpn+u64'(k)] = make_pte(64'he00 + u64'(k), 1, 1, 0, 0, 0, 1, 1);
+      expect_load((vpn + u64'(k)) << 12, new_age());
+    end
+    step(40);
+    if (walks.size() != NWALK) fail($sformatf("%0d walks held, expected %0d", walks.size(), NWALK));
+    for (int k = 0; k < waiters; k++) begin
+      u64 page = vpn + 64'h100 + u64'(k);
+      table4k[page] = make_pte(64'he80 + u64'(k), 1, 1, 0, 0, 0, 1, 1);
+      expect_load(page << 12, ages[arrival[k]]);
+    end
+    step(40);
+    walk_req_log.delete();
+    // with fewer than four waiters the expected order keeps only those that arrived
+    begin
+      int n = 0;
+      for (int e = 0; e < 4; e++) begin
+        int k = expected[e];
+        int waited = 0;
+        if (k >= waiters) continue;
+        walker_allow = 1;
+        while (walk_req_log.size() == n && waited < 300) begin
+          step();
+          waited++;
+        end
+        checks++;
+        if (walk_req_log.size() == n) fail($sformatf("no walk request after a freed slot (waiter %0d)", k));
+        else if (walk_req_log[n] != vpn + 64'h100 + u64'(k))
+          fail($sformatf("walk for vpn %h went out where waiter %0d (age %0d, vpn %h) was the oldest",
+                         walk_req_log[n], k, ages[arrival[k]], vpn + 64'h100 + u64'(k)));
+        n++;
+      end
+    end
+    walker_allow = 0;
+    walker_hold = 0;
+    wait_quiet();
+  endtask
+
   // A non-idempotent request waits for its slot to be the head and its op to be committed:
   // element 1 hits a non-idempotent page while element 0 waits for a walk, then a lone
   // request waits for a commit that is held back.
@@ -1272,6 +1326,7 @@ module tb_tlb #(
     step(2);
     sfence_cases();
     park_cases();
+    slot_order_cases();
     ni_cases();
     attribute_cases();
 
