@@ -395,9 +395,15 @@ element in 16 missing behind a 40-cycle walk, the gather test
 (``perf_gather_miss``, ``make perf``) measures 0.726 elements per cycle
 on seeds 1 and 2 in the server build and 0.234 (seed 1) in the edge build.
 
-A request whose T1 lookup falls in a cycle in which the array is written
+A request whose T1 lookup misses in a cycle in which the array is written
 (a fill, an sfence.vma or a flush) is parked ready in T2 and goes through
-T1 again, because its hit may name an entry that was just replaced.
+T1 again, because the fill may be of its own page. A request that hits
+goes through again only after an sfence.vma, a flush, a superpage fill or
+a 4 KB fill to its own set and page. T2 reads a hit through the payload of
+one set, way and page or of one superpage entry, and a 4 KB fill writes
+the payload of its own set and page only. A fill elsewhere can clear the
+valid bits of the hit entry but leaves the payload that T2 reads, which
+held a valid translation at the lookup.
 
 While a request is held in T2 by the load output, the set of store queue
 entries older than it is compared again every cycle. A store entry can

@@ -476,6 +476,7 @@ module dvl_tlb #(
   reg l2_fault_reg;
   reg l2_fault_page_reg;
   reg l2_stale_reg;
+  reg l2_hit_stale_reg;
   reg [TLB_WAYS-1:0] l2_way_reg;
   reg [TLB_SP-1:0] l2_sp_reg;
   reg l2_hit_reg;
@@ -703,7 +704,7 @@ module dvl_tlb #(
           ld_emit_cause = `DVL_CAUSE_LD_PAGE;
           ld_fault_pulse = 1'b1;
         end
-      end else if (l2_stale_reg) begin
+      end else if (l2_hit_reg ? l2_hit_stale_reg : l2_stale_reg) begin
         ld_park = !ld_prefetch;
         ld_park_ready = 1'b1;
       end else if (!l2_hit_reg) begin
@@ -858,6 +859,11 @@ module dvl_tlb #(
   // load t2 register
   wire walk_alloc_now = st_alloc || ld_alloc;
 
+  // A 4 KB fill changes the payload of its own set and page only, and t2 reads a hit through
+  // exactly that payload, so a t1 hit elsewhere needs no second pass.
+  wire l1_fill_elsewhere = (f1_level_reg == 2'd0) && (f1_vpn[SET_W+1:0] != l1_vpn[SET_W+1:0]);
+  wire l1_hit_stale = sfence_fire || flush_all || (f1_ok && !l1_fill_elsewhere);
+
   always @(posedge clk) begin
     if (rst) begin
       l2_valid_reg <= 1'b0;
@@ -874,6 +880,7 @@ module dvl_tlb #(
       l2_fault_reg <= l1_fault_reg;
       l2_fault_page_reg <= l1_fault_page_reg;
       l2_stale_reg <= array_write;
+      l2_hit_stale_reg <= l1_hit_stale;
       l2_way_reg <= l1_way_hit;
       l2_sp_reg <= l1_sp_hit;
       l2_hit_reg <= l1_hit;
@@ -894,6 +901,7 @@ module dvl_tlb #(
     end else if (l2_valid_reg) begin
       l2_dead_reg <= ld_dead_now;
       l2_stale_reg <= l2_stale_reg || array_write || walk_alloc_now;
+      l2_hit_stale_reg <= l2_hit_stale_reg || array_write;
       l2_wmatch_reg <= ld_join_vec;
       // a store entry can be freed and taken by a younger store while t2 is held
       l2_older_reg <= l2_older_now;

@@ -182,14 +182,15 @@ module tb_tlb #(
     result.status = `DVL_PTW_OK;
     result.pte = 0;
     result.level = 0;
-    if (fault4k.exists(vpn)) begin
-      result.status = fault4k[vpn];
-    end else if (table1g.exists(vpn >> 18)) begin
+    // a superpage leaf ends the walk above any 4 KB entry or fault drawn inside it
+    if (table1g.exists(vpn >> 18)) begin
       result.pte = table1g[vpn>>18];
       result.level = 2;
     end else if (table2m.exists(vpn >> 9)) begin
       result.pte = table2m[vpn>>9];
       result.level = 1;
+    end else if (fault4k.exists(vpn)) begin
+      result.status = fault4k[vpn];
     end else if (table4k.exists(vpn)) begin
       result.pte = table4k[vpn];
     end else begin
@@ -1169,6 +1170,42 @@ module tb_tlb #(
     wait_quiet();
   endtask
 
+  // More pages of one set and page slot than there are ways, and more superpages than
+  // superpage entries, behind short walks. Fills then keep replacing entries that other
+  // requests hit in T1.
+  task automatic conflict_cases();
+    u64 base = 64'h1357_0;
+    u64 base2 = 64'h2468_00;
+    u64 pages[$];
+    $display("[tb] fills over entries hit in the same cycle");
+    table4k.delete();
+    table2m.delete();
+    table1g.delete();
+    fault4k.delete();
+    sfence(0, 0, 0, 0);
+    for (int k = 0; k < 2 * TLB_WAYS + 2; k++) begin
+      u64 vpn = base + u64'(k * TLB_SETS * 4);
+      table4k[vpn] = make_pte(rand_ppn(), 1, 1, 0, 0, 0, 1, 1);
+      pages.push_back(vpn);
+    end
+    for (int k = 0; k < 2 * TLB_SP + 2; k++) begin
+      u64 vpn2 = base2 + u64'(k * 512);
+      table2m[vpn2>>9] = make_pte(rand_ppn() & ~u64'(511), 1, 1, 0, 0, 0, 1, 1);
+      pages.push_back(vpn2 + u64'(k % 4));
+    end
+    walk_lat_max = 3;
+    ready_pct = 95;
+    for (int n = 0; n < 1500; n++) begin
+      u64 vpn = pages[$urandom_range(0, pages.size() - 1)];
+      void'(push_load(new_age(), `DVL_REQ_LINE, va_of(vpn, $urandom_range(0, 4095))));
+      while (ld_todo.size() > 8) step();
+    end
+    wait_quiet();
+    walk_lat_max = 20;
+    ready_pct = 80;
+    table2m.delete();
+  endtask
+
   // A non-idempotent request waits for its slot to be the head and its op to be committed:
   // element 1 hits a non-idempotent page while element 0 waits for a walk, then a lone
   // request waits for a commit that is held back.
@@ -1327,6 +1364,7 @@ module tb_tlb #(
     sfence_cases();
     park_cases();
     slot_order_cases();
+    conflict_cases();
     ni_cases();
     attribute_cases();
 
