@@ -622,6 +622,31 @@ The gather slot takes the next line as soon as the line buffer has taken the
 previous one, so the rows of the next transaction are read while the
 previous write waits for its B response.
 
+The unit is built from five modules. ``dvl_stb`` holds the intake, the
+gather slot with its row reads and line assembly, the write awaiting its
+response and the completion. The submodules are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instance
+     - content
+   * - ``dvl_stb_map``
+     - ``u_map``
+     - line strobes and byte sources of a pass-2 line
+   * - ``dvl_stb_seg``
+     - ``u_seg``
+     - segment gather, one field pass at a time
+   * - ``dvl_stb_join``
+     - ``u_join``
+     - where a gathered run goes: a move into an empty line buffer, a join
+       with the transaction in it, or a split that leaves the rest of the
+       run in the gather slot
+   * - ``dvl_stb_line``
+     - ``u_line``
+     - line buffer, non-idempotent cursor, AW and W channels
+
 ``dvl_stb_map`` turns the payload of a line into line strobes and, for every
 line byte, the byte of a source vector that supplies it. The source vector is
 a window of register-group bytes starting at ``src_base``.
@@ -672,11 +697,15 @@ by entry for an element map.
      - content
    * - ``gat_*``
      - gather slot: payload, strobes, byte sources, rows requested and
-       received, row data, segment spans of the entries
+       received, row data
    * - ``u_seg``
      - segment gather: state, field pass, first segment and field, byte
        fields and window sources, assembled line
-   * - ``lb_*``
+   * - ``u_join``
+     - the registered join decision (``join_*``, ``merge_*``, ``rest_*``),
+       the straddle flags and tail start (``tail_*``, ``head_any_reg``) and
+       the segment spans of the entries (``gat_span_*``)
+   * - ``u_line.lb_*``
      - line buffer: strobes and data of one or two lines, first element and
        address, entries and cursor for non-idempotent lines
    * - ``txn_*``
@@ -736,7 +765,8 @@ field that repeats a byte stops the run at the first field of its segment.
 This also holds when the repeating field comes in the next run, which
 happens when a run ends at ``RUN_MAX`` flat elements inside a segment. The
 spans are registered from the byte fields of ``dvl_stb_seg`` in the cycle
-after they are formed. The part of a span past the line is checked against
+after they are formed, the part within the line as a byte mask and the part
+past the line as the span end. The part of a span past the line is checked against
 the second line when the transaction already holds two lines. Otherwise it
 needs no check, because the segment is marked and starts its own
 transaction, or it straddles a page and writes its second part in the next
@@ -752,7 +782,10 @@ elements start, are registered for the move into the line buffer, to keep
 them off ``sp_ready`` and the segment split. These registers lag the run by
 one cycle, and a new line clears the flags. This is safe because a segment
 line takes at least two field passes after the marks are set, and the line
-buffer is busy for more than a cycle after a split. The line buffer is 128 bytes of flops, and its beat
+buffer is busy for more than a cycle after a split. The store buffer checker
+asserts it (``straddle_settled``): whenever a run moves into the line buffer,
+the cut and two-line decisions taken from the registers equal those of the
+run in that cycle, and so does the tail start of a cut. The line buffer is 128 bytes of flops, and its beat
 counter covers both lines.
 
 A segment that straddles a 4 KB page is not marked. Each part is written with
@@ -793,4 +826,7 @@ ascending offset for ``emap`` = 0, and valid run entries in entry order for
 ``emap`` = 1. The buffer keeps one copy of each line offset, so a slot must
 never hold two entries at one offset. The generator guarantees this by
 starting a new load run at a repeated offset, and the agen checker asserts
-it.
+it. The arrival rule also relies on the entries of a load run being in
+non-decreasing beat order, which the generator keeps for every load run
+(an element whose beat is below the previous one's starts a new run), so a
+beat is never written again after a later beat has been read.
