@@ -873,11 +873,43 @@ module tb_tlb #(
     return next_age;
   endfunction
 
+  // distance from the oldest age in use to the next new age
+  function automatic int age_span();
+    int span = 0;
+    foreach (ld_open[s])
+      if (ld_open[s].kill_cycle < 0 && int'(AGE_W'(next_age - ld_open[s].age)) > span)
+        span = int'(AGE_W'(next_age - ld_open[s].age));
+    foreach (ld_todo[i]) if (int'(AGE_W'(next_age - ld_todo[i].age)) > span) span = int'(AGE_W'(next_age - ld_todo[i].age));
+    foreach (st_todo[i]) if (int'(AGE_W'(next_age - st_todo[i].age)) > span) span = int'(AGE_W'(next_age - st_todo[i].age));
+    foreach (p1_expect[i])
+      if (p1_expect[i].kill_cycle < 0 && int'(AGE_W'(next_age - p1_expect[i].age)) > span)
+        span = int'(AGE_W'(next_age - p1_expect[i].age));
+    for (int q = 0; q < SQ_DEPTH; q++)
+      if (sq_sig_valid[q] && int'(AGE_W'(next_age - sq_age_model[q])) > span) span = int'(AGE_W'(next_age - sq_age_model[q]));
+    return span;
+  endfunction
+
   // a random mix on both ports, with flushes, cancels and signature drops
   task automatic random_traffic(int ops);
     for (int op = 0; op < ops; op++) begin
-      bit [AGE_W-1:0] age = new_age();
-      int r = $urandom_range(0, 99);
+      bit [AGE_W-1:0] age;
+      int r;
+      // Every age in use stays within the window of the age compare, so a request parked on
+      // older stores or a commit holds back new ops once it falls far behind.
+      begin
+        int waited = 0;
+        while (age_span() > (1 << (AGE_W - 1)) - 32) begin
+          sq_sig_valid <= 0;
+          step();
+          waited++;
+          if (waited > 20000) begin
+            fail($sformatf("ages in use span %0d and do not drain", age_span()));
+            $finish;
+          end
+        end
+      end
+      age = new_age();
+      r = $urandom_range(0, 99);
       if (r < 60) begin
         int n = $urandom_range(1, 6);
         for (int i = 0; i < n; i++) begin
