@@ -182,14 +182,15 @@ module tb_tlb #(
     result.status = `DVL_PTW_OK;
     result.pte = 0;
     result.level = 0;
-    if (fault4k.exists(vpn)) begin
-      result.status = fault4k[vpn];
-    end else if (table1g.exists(vpn >> 18)) begin
+    // a superpage leaf ends the walk above any 4 KB entry or fault drawn inside it
+    if (table1g.exists(vpn >> 18)) begin
       result.pte = table1g[vpn>>18];
       result.level = 2;
     end else if (table2m.exists(vpn >> 9)) begin
       result.pte = table2m[vpn>>9];
       result.level = 1;
+    end else if (fault4k.exists(vpn)) begin
+      result.status = fault4k[vpn];
     end else if (table4k.exists(vpn)) begin
       result.pte = table4k[vpn];
     end else begin
@@ -371,6 +372,9 @@ module tb_tlb #(
 
   pending_t walks[$];
   bit walker_hold = 0;
+  // responses still allowed while the walker is held
+  int walker_allow = 0;
+  u64 walk_req_log[$];
   int walk_lat_max = 20;
   int ready_pct = 80;
   int walks_done = 0;
@@ -661,16 +665,18 @@ module tb_tlb #(
       m_ptw_rsp_valid <= 0;
       if (m_ptw_req_valid && m_ptw_req_ready) begin
         pending_t p;
+        walk_req_log.push_back(u64'(m_ptw_req_vpn));
         p.id = int'(m_ptw_req_id);
         p.due = cycle + $urandom_range(1, walk_lat_max);
         p.result = walk_lookup(u64'(m_ptw_req_vpn));
         walks.push_back(p);
       end
-      if (!walker_hold && walks.size() > 0) begin
+      if ((!walker_hold || walker_allow > 0) && walks.size() > 0) begin
         automatic int ready[$];
         for (int i = 0; i < walks.size(); i++) if (walks[i].due <= cycle) ready.push_back(i);
         if (ready.size() > 0) begin
           automatic int k = ready[$urandom_range(0, ready.size() - 1)];
+          if (walker_hold) walker_allow--;
           m_ptw_rsp_valid <= 1;
           m_ptw_rsp_id <= WALK_W'(walks[k].id);
           m_ptw_rsp_status <= walks[k].result.status;
@@ -867,11 +873,43 @@ module tb_tlb #(
     return next_age;
   endfunction
 
+  // distance from the oldest age in use to the next new age
+  function automatic int age_span();
+    int span = 0;
+    foreach (ld_open[s])
+      if (ld_open[s].kill_cycle < 0 && int'(AGE_W'(next_age - ld_open[s].age)) > span)
+        span = int'(AGE_W'(next_age - ld_open[s].age));
+    foreach (ld_todo[i]) if (int'(AGE_W'(next_age - ld_todo[i].age)) > span) span = int'(AGE_W'(next_age - ld_todo[i].age));
+    foreach (st_todo[i]) if (int'(AGE_W'(next_age - st_todo[i].age)) > span) span = int'(AGE_W'(next_age - st_todo[i].age));
+    foreach (p1_expect[i])
+      if (p1_expect[i].kill_cycle < 0 && int'(AGE_W'(next_age - p1_expect[i].age)) > span)
+        span = int'(AGE_W'(next_age - p1_expect[i].age));
+    for (int q = 0; q < SQ_DEPTH; q++)
+      if (sq_sig_valid[q] && int'(AGE_W'(next_age - sq_age_model[q])) > span) span = int'(AGE_W'(next_age - sq_age_model[q]));
+    return span;
+  endfunction
+
   // a random mix on both ports, with flushes, cancels and signature drops
   task automatic random_traffic(int ops);
     for (int op = 0; op < ops; op++) begin
-      bit [AGE_W-1:0] age = new_age();
-      int r = $urandom_range(0, 99);
+      bit [AGE_W-1:0] age;
+      int r;
+      // Every age in use stays within the window of the age compare, so a request parked on
+      // older stores or a commit holds back new ops once it falls far behind.
+      begin
+        int waited = 0;
+        while (age_span() > (1 << (AGE_W - 1)) - 32) begin
+          sq_sig_valid <= 0;
+          step();
+          waited++;
+          if (waited > 20000) begin
+            fail($sformatf("ages in use span %0d and do not drain", age_span()));
+            $finish;
+          end
+        end
+      end
+      age = new_age();
+      r = $urandom_range(0, 99);
       if (r < 60) begin
         int n = $urandom_range(1, 6);
         for (int i = 0; i < n; i++) begin
@@ -1115,6 +1153,91 @@ module tb_tlb #(
     end
   endtask
 
+  // Requests that find every walk slot busy take the freed slots oldest first. They arrive
+  // youngest first, with two of one age, so the lowest park entry is never the oldest.
+  task automatic slot_order_cases();
+    u64 vpn = 64'h5a5a_0;
+    int waiters = (NPARK - NWALK < 4) ? NPARK - NWALK : 4;
+    bit [AGE_W-1:0] ages[3];
+    int arrival[4] = '{2, 1, 0, 1};
+    int expected[4] = '{2, 1, 3, 0};
+    $display("[tb] walk slot waiters in age order");
+    for (int k = 0; k < 3; k++) ages[k] = new_age();
+    walker_hold = 1;
+    for (int k = 0; k < NWALK; k++) begin
+      table4k[vpn+u64'(k)] = make_pte(64'he00 + u64'(k), 1, 1, 0, 0, 0, 1, 1);
+      expect_load((vpn + u64'(k)) << 12, new_age());
+    end
+    step(40);
+    if (walks.size() != NWALK) fail($sformatf("%0d walks held, expected %0d", walks.size(), NWALK));
+    for (int k = 0; k < waiters; k++) begin
+      u64 page = vpn + 64'h100 + u64'(k);
+      table4k[page] = make_pte(64'he80 + u64'(k), 1, 1, 0, 0, 0, 1, 1);
+      expect_load(page << 12, ages[arrival[k]]);
+    end
+    step(40);
+    walk_req_log.delete();
+    // with fewer than four waiters the expected order keeps only those that arrived
+    begin
+      int n = 0;
+      for (int e = 0; e < 4; e++) begin
+        int k = expected[e];
+        int waited = 0;
+        if (k >= waiters) continue;
+        walker_allow = 1;
+        while (walk_req_log.size() == n && waited < 300) begin
+          step();
+          waited++;
+        end
+        checks++;
+        if (walk_req_log.size() == n) fail($sformatf("no walk request after a freed slot (waiter %0d)", k));
+        else if (walk_req_log[n] != vpn + 64'h100 + u64'(k))
+          fail($sformatf("walk for vpn %h went out where waiter %0d (age %0d, vpn %h) was the oldest",
+                         walk_req_log[n], k, ages[arrival[k]], vpn + 64'h100 + u64'(k)));
+        n++;
+      end
+    end
+    walker_allow = 0;
+    walker_hold = 0;
+    wait_quiet();
+  endtask
+
+  // More pages of one set and page slot than there are ways, and more superpages than
+  // superpage entries, behind short walks. Fills then keep replacing entries that other
+  // requests hit in T1.
+  task automatic conflict_cases();
+    u64 base = 64'h1357_0;
+    u64 base2 = 64'h2468_00;
+    u64 pages[$];
+    $display("[tb] fills over entries hit in the same cycle");
+    table4k.delete();
+    table2m.delete();
+    table1g.delete();
+    fault4k.delete();
+    sfence(0, 0, 0, 0);
+    for (int k = 0; k < 2 * TLB_WAYS + 2; k++) begin
+      u64 vpn = base + u64'(k * TLB_SETS * 4);
+      table4k[vpn] = make_pte(rand_ppn(), 1, 1, 0, 0, 0, 1, 1);
+      pages.push_back(vpn);
+    end
+    for (int k = 0; k < 2 * TLB_SP + 2; k++) begin
+      u64 vpn2 = base2 + u64'(k * 512);
+      table2m[vpn2>>9] = make_pte(rand_ppn() & ~u64'(511), 1, 1, 0, 0, 0, 1, 1);
+      pages.push_back(vpn2 + u64'(k % 4));
+    end
+    walk_lat_max = 3;
+    ready_pct = 95;
+    for (int n = 0; n < 1500; n++) begin
+      u64 vpn = pages[$urandom_range(0, pages.size() - 1)];
+      void'(push_load(new_age(), `DVL_REQ_LINE, va_of(vpn, $urandom_range(0, 4095))));
+      while (ld_todo.size() > 8) step();
+    end
+    wait_quiet();
+    walk_lat_max = 20;
+    ready_pct = 80;
+    table2m.delete();
+  endtask
+
   // A non-idempotent request waits for its slot to be the head and its op to be committed:
   // element 1 hits a non-idempotent page while element 0 waits for a walk, then a lone
   // request waits for a commit that is held back.
@@ -1272,6 +1395,8 @@ module tb_tlb #(
     step(2);
     sfence_cases();
     park_cases();
+    slot_order_cases();
+    conflict_cases();
     ni_cases();
     attribute_cases();
 
