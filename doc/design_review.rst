@@ -104,7 +104,7 @@ whether the covering test or run has passed.
      - high
      - Contiguous ops prefetch the next page's translation (revised by S5).
      - ``perf_stream_4k`` (``make perf``)
-     - passes (96.8% server, 95.5% edge)
+     - passes (98.3% server, 95.5% edge)
    * - R10
      - The server TLB (about 14.8 Kb) would map to a 1R1W macro, but needs
        two lookup ports, a fill and a parallel fence match.

@@ -361,7 +361,8 @@ reported but do not fail the target.
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
        a superpage over resident 4 KB entries, permissions, Bare mode,
        attribute regions and split superpages, flush and cancel of parked
-       requests, signature parking
+       requests, signature parking, walk-slot waiters released oldest first,
+       and fills over entries that a lookup hits in the same cycle
    * - ``unit_trk``
      - the trackers alone against an independent model: merging, no-merge
        after a store completion, a flush and a cancellation, every buffer

@@ -90,13 +90,13 @@ The performance rows are measured by `make test`, which fails on a missed target
 |---|---|---|---|
 | unit-stride load, LMUL=8, server, line-aligned base | at least 90% of port bandwidth | 98.0% | `make test`, `make perf` |
 | the same, server, base off a line boundary | at least 90% | 92.8% | `make test`, `make perf` |
-| the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 96.8% | `make test`, `make perf` |
+| the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 98.3% | `make test`, `make perf` |
 | unit-stride load, LMUL=8, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make test`, `make perf` |
 | the same, edge, base off a line boundary | at least 90% | 95.5% | `make test`, `make perf` |
 | the same, edge, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 95.5% | `make test`, `make perf` |
 | 32-bit gather over 1 MiB, all TLB hits, server | 0.8 elements per cycle | 1.000 | `make test`, `make perf` |
 | the same, edge | 0.2 elements per cycle | 0.239 | `make test`, `make perf` |
-| the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.644 on seed 1, 0.659 on seed 2 | `make test`, `make perf` |
+| the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.726 on seeds 1 and 2 | `make test`, `make perf` |
 | the same, edge | 0.15 elements per cycle | 0.234 | `make test`, `make perf` |
 | the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.906 elements per cycle | `make test`, `make perf` |
 | the same, edge | none | 0.235 elements per cycle | `make test`, `make perf` |
@@ -127,7 +127,8 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 
 - The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. No top-level test has run on the synthesized netlist yet, because its Verilator build does not finish in the time a run here has.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
-- Among parked loads waiting for a free walk slot the lowest park entry leaves first, not the oldest, which can delay the write-back head. A request in T1 during a TLB fill is replayed once even on a hit.
+- The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
+- `dvl_tlb.v` is 1,116 lines, beyond the house guideline of about 600 lines of logic, and `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
 - The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head and the op queue's order. No proof covers agen, tlb, stb or ldal, the op queue proof leaves out the completion port, the range and signature checks and the divider, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
 - `dv/coverage/runs.txt` holds no server random run and no `random_xlate` run, so the cover points of the translation tests (`walk`, `xlate` and the fence forms) are not part of `make coverage`.
