@@ -143,7 +143,7 @@ The requirements ask for fault-only-first trimming and vstart resume to match Sp
 | folder | contents |
 |---|---|
 | `rtl/` | the design and its `.f` file lists |
-| `dv/` | testbench, reference model, checkers, unit testbenches, test lists (`dv/tests/`), mutant table, Murphi models |
+| `dv/` | testbench, reference model, checkers, unit testbenches, test lists (`dv/tests/`), mutant table, Murphi models, formal harnesses (`dv/formal/`), coverage runs and exclusions (`dv/coverage/`), gate-level reset testbench (`dv/gate/`) |
 | `doc/` | specification, microarchitecture, protocol models, design review, verification |
-| `syn/` | synthesis and timing scripts |
+| `syn/` | synthesis and timing scripts, and the OpenROAD flow configuration and constraints of `make pnr` (`syn/pnr/`) |
 | `sw/` | `dvl_regs.h`, the C register header of the attribute table |
