@@ -757,7 +757,11 @@ module dvl_tb_issue
         do_flush(age);
         flushing = 1;
         env.random_flushes++;
-        if (env.rng.chance(env.knobs.sfence_after_flush_pct)) state = SFENCE_WAIT;
+        // the eighth random flush of a run that has sent no fence yet is always followed by one,
+        // so the fence the cover summary promises does not rest on chance alone
+        if (env.rng.chance(env.knobs.sfence_after_flush_pct) ||
+            (env.knobs.sfence_after_flush_pct > 0 && env.sfences == 0 && env.random_flushes >= 8))
+          state = SFENCE_WAIT;
       end
     end
 
