@@ -1056,7 +1056,7 @@ accesses. A point is reached when the counts of all runs add up to at least one.
 
 ``make coverage`` gives these figures over 93 runs of the four builds, with the
 one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 123 cover
-points.
+points (the CI run of the final design).
 
 .. list-table::
    :header-rows: 1
@@ -1065,20 +1065,20 @@ points.
      - lines reached
      - branches reached
    * - ``dvl_opq``
-     - 246 of 246 (100%)
+     - 247 of 247 (100%)
      - 144 of 144 (100%)
    * - ``dvl_agen*``
-     - 768 of 768 (100%)
+     - 770 of 770 (100%)
      - 409 of 409 (100%)
    * - ``dvl_tlb*``
-     - 803 of 807 (99.5%)
-     - 244 of 248 (98.4%)
+     - 827 of 831 (99.5%)
+     - 253 of 257 (98.4%)
    * - ``dvl_trk*``
      - 335 of 335 (100%)
-     - 136 of 137 (99.3%)
+     - 137 of 137 (100%)
    * - ``dvl_ldal*``
      - 370 of 370 (100%)
-     - 260 of 260 (100%)
+     - 244 of 244 (100%)
    * - ``dvl_stb*``
      - 377 of 383 (98.4%)
      - 217 of 222 (97.7%)
@@ -1089,8 +1089,8 @@ points.
      - 54 of 54 (100%)
      - 15 of 15 (100%)
    * - total
-     - 2,987 of 2,997 (99.7%)
-     - 1,456 of 1,466 (99.3%)
+     - 3,014 of 3,024 (99.7%)
+     - 1,450 of 1,459 (99.4%)
 
 No run reaches these points, which are gaps of the tests:
 
@@ -1100,8 +1100,7 @@ No run reaches these points, which are gaps of the tests:
 * in ``dvl_tlb``, a Bare-mode load of a non-idempotent region that parks until
   its op may read device memory (three lines),
 * in ``dvl_tlb_array``, a superpage fill that moves the superpage victim (one
-  line and three branches), and
-* in ``dvl_trk_ni``, a cycle in ``ST_ISSUE`` without ``ar_ready``.
+  line and three branches).
 
 Two full runs of ``make coverage`` at ``JOBS=3`` on a shared machine with a
 load average of 17 to 20 took 803 s and 1,287 s, each with about 1,570 s of

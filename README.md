@@ -88,7 +88,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit-stride load, LMUL=8, server, line-aligned base | at least 90% of port bandwidth | 98.0% | `make test`, `make perf` |
+| unit-stride load, LMUL=8, server, line-aligned base | at least 90% of port bandwidth | 95.8% (98.0% before the park queue released its oldest entry first) | `make test`, `make perf` |
 | the same, server, base off a line boundary | at least 90% | 92.8% | `make test`, `make perf` |
 | the same, server, 4 KB pages past the TLB reach, 40-cycle walks | at least 90% | 98.3% | `make test`, `make perf` |
 | unit-stride load, LMUL=8, edge, line-aligned base | at least 90% of port bandwidth | 95.8% | `make test`, `make perf` |
@@ -105,7 +105,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
-| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.7% of lines, 99.3% of branches, 123 of 123 cover points, measured before the queue, aligner and generator splits | `make coverage` |
+| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.7% of lines (3,014 of 3,024), 99.4% of branches (1,450 of 1,459), 123 of 123 cover points | `make coverage` |
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`) | every proof passes | 6 of 6 proved by k-induction | `make formal` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
@@ -127,7 +127,7 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 
 - The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. No top-level test has run on the synthesized netlist yet, because its Verilator build does not finish in the time a run here has.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
-- The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
+- The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and lowered the server line-aligned stream from 98.0% to 95.8% of the port (24 more cycles in its window). The cause of the second has not been traced. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
 - `dvl_tlb.v` is 1,116 lines, beyond the house guideline of about 600 lines of logic, and `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
 - The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head and the op queue's order. No proof covers agen, tlb, stb or ldal, the op queue proof leaves out the completion port, the range and signature checks and the divider, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
