@@ -128,7 +128,7 @@ whether the covering test or run has passed.
      - medium
      - A PPN hash is stored with each PTE slot at fill and T1 hashes the page
        offset. If T2 still fails, the check moves to M1.
-     - ``make synth``: the worst path starting at a T2 register of the load port (``u_tlb.l2_*``) has +778.1 ps of slack at 2.5 ns before placement; ``alias`` checks the store-to-load ordering that the stored hash serves, with stores and loads meeting through two virtual pages on one physical page
+     - ``make synth``: the worst path starting at a T2 register of the load port (``u_tlb.l2_*``) has +861.5 ps of slack at 2.5 ns before placement; ``alias`` checks the store-to-load ordering that the stored hash serves, with stores and loads meeting through two virtual pages on one physical page
      - passes before placement
    * - R13
      - The walker is not reset with the unit, so a response from before reset

@@ -111,11 +111,11 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (288,312 cells, before `dvl_stb` was split into its join and line units) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | not run, because the Verilator build was still in its front end after 29 minutes | `make pnr-gate-test` |
-| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +225.4 ps (591,081 cells, 74,229 um2 without the two RAMs) | `make synth` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +227.6 ps (591,355 cells, 74,076 um2 without the two RAMs) | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-The worst setup paths of that run go from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags (`u_trk.buf_refs_reg`) through the compare with the lines of a write response (+225.4 ps), then the element generators' 64-bit adds (+226.9 ps). The worst path starting in the load port's T2 stage (`u_tlb.l2_*`) has +778.1 ps. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
+The worst setup paths of that run are the store element generator's 64-bit address adds (`u_agen.u_st_elem.u_addr.a1_q_reg` to `a2_addr_reg`, +227.6 ps). The worst path starting in the store buffer has +407.5 ps (into the segment field split), the worst starting in the load port's T2 stage (`u_tlb.l2_*`) +861.5 ps, and the worst starting in the park queue +831.4 ps. The run before the store buffer split and the park order table had +225.4 ps, from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
 The whole x_small build synthesized to 288,312 cells in the OpenROAD flow (`make pnr-netlist`, before the store buffer split), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
