@@ -817,7 +817,10 @@ each with its reason in the table.
      - 18 and 27
 
 CI runs the rows of all seven units. The equivalence proofs are not rerun
-there.
+there. They were last completed before ``dvl_ldal`` was split into its
+descriptor queue and lane write modules. Row 18's line stayed in
+``dvl_ldal.v``, and a later proof of that row stopped unfinished after 1,968
+of 5,358 partitions, none of them failed.
 
 Formal proofs
 -------------
