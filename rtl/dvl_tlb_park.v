@@ -93,14 +93,17 @@ module dvl_tlb_park #(
   reg     [          PARK_W-1:0] pick_index;
   wire    [           NPARK-1:0] release_ready;
   wire    [           NPARK-1:0] release_slot_wait;
-  reg     [           NPARK-1:0] oldest_ready;
-  reg     [           NPARK-1:0] oldest_slot_wait;
-  wire    [           NPARK-1:0] pick_hot;
+  wire    [           NPARK-1:0] release_pool;
+  reg     [           NPARK-1:0] pick_hot;
   integer                        i;
   integer                        j;
 
   assign release_ready = parked_reg & ready_reg;
   assign release_slot_wait = release_ready & wait_slot_reg;
+
+  // A request that waits for a walk slot is released first, so that a slot freed by a walk
+  // response is taken again as early as possible.
+  assign release_pool = (|release_slot_wait) ? release_slot_wait : release_ready;
 
   always @* begin
     free_index = {PARK_W{1'b0}};
@@ -110,23 +113,15 @@ module dvl_tlb_park #(
   end
 
   // The order is kept as a matrix written at allocation, so the release picks the oldest entry
-  // with one and-or level and no age compare.
+  // of the pool with one and-or level and no age compare.
   always @* begin
     for (i = 0; i < NPARK; i = i + 1) begin
-      oldest_ready[i] = release_ready[i];
-      oldest_slot_wait[i] = release_slot_wait[i];
+      pick_hot[i] = release_pool[i];
       for (j = 0; j < NPARK; j = j + 1) begin
-        if (j != i && older_reg[j*NPARK+i]) begin
-          oldest_ready[i] = oldest_ready[i] && !release_ready[j];
-          oldest_slot_wait[i] = oldest_slot_wait[i] && !release_slot_wait[j];
-        end
+        if (j != i && older_reg[j*NPARK+i]) pick_hot[i] = pick_hot[i] && !release_pool[j];
       end
     end
   end
-
-  // A request that waits for a walk slot is released first, so that a slot freed by a walk
-  // response is taken again as early as possible.
-  assign pick_hot = (|release_slot_wait) ? oldest_slot_wait : oldest_ready;
 
   always @* begin
     pick_index = {PARK_W{1'b0}};
