@@ -148,12 +148,13 @@ Channels
        last active byte. The last request of a pass has ``streq_last``.
        ``streq_eew`` is the element width in memory and ``streq_emap`` is
        set when the map holds ``RUN_MAX`` entries of valid bit and 6-bit
-       offset instead of a byte mask
+       offset instead of a byte mask. ``streq_seg`` and ``streq_field`` are
+       the segment and field of ``streq_elem``
    * - ``p1_*``
      - tlb to opq
      - one result per pass-1 request, in order: fault and cause, first
-       element, the active byte range and the signature bit of the
-       physical line
+       element and its segment (``p1_seg``), the active byte range and the
+       signature bit of the physical line
    * - ``sq_sig_*``
      - opq to tlb
      - per store queue entry: valid (pass 1 done, not completed), age and
@@ -162,25 +163,28 @@ Channels
      - tlb to stb
      - valid/ready pass-2 lines in order: LIVE with the physical line,
        FAULT with its cause, END for no access, and ``sp_last``. The
-       request payload passes through unchanged, ``sp_eew`` and ``sp_emap``
-       included
+       request payload passes through unchanged, ``sp_eew``, ``sp_emap``,
+       ``sp_seg`` and ``sp_field`` included
    * - ``sth_*``
      - opq to stb
-     - the oldest store and whether it is committed
+     - the oldest store, whether it is committed, and the virtual address
+       of its last active byte below its fault point (``sth_vhi``, from the
+       pass-1 record)
    * - ``st_aw_*``, ``st_w_*``, ``st_b_*``
      - stb and axi
-     - one store transaction: a line, two consecutive lines
-       (``st_aw_two``) or one element (``st_aw_single``), its data beats in
-       order, and its response with an error bit
+     - one store transaction: an INCR burst of ``st_aw_len`` + 1 beats
+       from ``st_aw_addr`` or one element (``st_aw_single``), its data
+       beats in order, and its response with an error bit. The W beats of
+       a transaction are accepted only after its AW
    * - ``st_cpl_*``
      - stb to opq
      - valid/ready completion of the oldest store, with an AXI error or
        pass-2 fault (cause, vstart and tval are zero unless it traps). opq adds a pass-1 fault
    * - ``st_wdone_*``
      - stb to trk
-     - pulse on every store write response handshake, with the physical
-       line written and ``st_wdone_two`` when the next line was written too.
-       trk marks the trackers of those lines no-merge
+     - pulse on every store write response handshake, with the page of
+       the transaction (``st_wdone_page``) and the first and last line
+       index in that page. trk marks the trackers of those lines no-merge
    * - ``idle``
      - every unit
      - the unit holds no op, request, walk or transaction
@@ -215,6 +219,9 @@ Replay slot payload
      - data element width of the op, log2 bytes
    * - ``emap``
      - 1 when ``map`` holds element entries, 0 when it is a byte mask
+   * - ``seg``, ``field``
+     - segment and field of ``elem`` (``elem`` and 0 for other ops, the
+       op's evl in segments and 0 for END)
    * - ``beats``
      - the beats of the line that hold an active byte, beat 0 when none.
        trk keeps it in a flop array beside the slot state, because the head

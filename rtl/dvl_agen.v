@@ -76,6 +76,8 @@ module dvl_agen #(
     slot_pl_vline,
     slot_pl_eew,
     slot_pl_emap,
+    slot_pl_seg,
+    slot_pl_field,
 
     ldreq_valid,
     ldreq_ready,
@@ -104,6 +106,8 @@ module dvl_agen #(
     streq_count,
     streq_eew,
     streq_emap,
+    streq_seg,
+    streq_field,
 
     m_lrda_valid,
     m_lrda_ready,
@@ -176,6 +180,8 @@ module dvl_agen #(
   output [63:6] slot_pl_vline;
   output [1:0] slot_pl_eew;
   output slot_pl_emap;
+  output [VL_W-1:0] slot_pl_seg;
+  output [2:0] slot_pl_field;
 
   // load requests
   output ldreq_valid;
@@ -206,6 +212,8 @@ module dvl_agen #(
   output [COUNT_W-1:0] streq_count;
   output [1:0] streq_eew;
   output streq_emap;
+  output [VL_W-1:0] streq_seg;
+  output [2:0] streq_field;
 
   // lane port a
   output m_lrda_valid;
@@ -492,6 +500,8 @@ module dvl_agen #(
   assign slot_pl_last = ld_req_last;
   assign slot_pl_kind = ld_req_kind;
   assign slot_pl_elem = ld_req_elem;
+  assign slot_pl_seg = ld_req_elem;
+  assign slot_pl_field = 3'd0;
   assign slot_pl_ofs = ld_req_ofs;
   assign slot_pl_map = ld_req_map;
   assign slot_pl_eew = ld_req_eew;
@@ -729,6 +739,8 @@ module dvl_agen #(
   assign streq_vaddr = st_elem_valid ? st_elem_vaddr : st_line_vaddr;
   assign streq_vend = st_elem_valid ? st_elem_vend : st_line_vend;
   assign streq_elem = st_elem_valid ? st_elem_elem : st_line_elem;
+  assign streq_seg = streq_elem;
+  assign streq_field = 3'd0;
   assign streq_ofs = st_elem_valid ? st_elem_ofs : st_line_ofs;
   assign streq_map = st_elem_valid ? st_elem_map : st_line_map;
   assign streq_count = st_elem_valid ? st_elem_count : st_line_count;

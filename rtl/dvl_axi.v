@@ -41,7 +41,7 @@ module dvl_axi #(
     st_aw_valid,
     st_aw_ready,
     st_aw_addr,
-    st_aw_two,
+    st_aw_len,
     st_aw_single,
     st_aw_size,
     st_w_valid,
@@ -119,7 +119,7 @@ module dvl_axi #(
   input st_aw_valid;
   output st_aw_ready;
   input [PA_W-1:0] st_aw_addr;
-  input st_aw_two;
+  input [7:0] st_aw_len;
   input st_aw_single;
   input [2:0] st_aw_size;
   input st_w_valid;
@@ -175,7 +175,6 @@ module dvl_axi #(
   localparam CACHE_W = 4;
   localparam PROT_W = 3;
   localparam [LEN_W-1:0] LEN_LINE = BEATS[LEN_W-1:0] - 1'b1;
-  localparam [LEN_W-1:0] LEN_TWO = {BEATS[LEN_W-2:0], 1'b0} - 1'b1;
   localparam [2:0] SIZE_PORT = AXI_SIZE[2:0];
   localparam [CACHE_W-1:0] CACHE_NORMAL = 4'b0011;
   localparam [CACHE_W-1:0] CACHE_DEVICE = 4'b0000;
@@ -218,20 +217,14 @@ module dvl_axi #(
   assign m_axi_arqos = 4'b0000;
 
   // write address
-  reg  [  LEN_W-1:0] aw_len;
-  wire [   PA_W-1:0] aw_addr = st_aw_single ? st_aw_addr : {st_aw_addr[PA_W-1:6], 6'b0};
+  wire [  LEN_W-1:0] aw_len = st_aw_single ? {LEN_W{1'b0}} : st_aw_len;
+  wire [   PA_W-1:0] aw_addr = st_aw_single ? st_aw_addr : {st_aw_addr[PA_W-1:AXI_SIZE], {AXI_SIZE{1'b0}}};
   wire [        2:0] aw_size = st_aw_single ? st_aw_size : SIZE_PORT;
   wire [CACHE_W-1:0] aw_cache = st_aw_single ? CACHE_DEVICE : CACHE_NORMAL;
   wire [   AX_W-1:0] aw_in = {{TRK_W{1'b0}}, aw_addr, aw_len, aw_size, aw_cache, prot};
   wire [   AX_W-1:0] aw_out;
   wire               aw_skid_ready;
   wire               aw_take;
-
-  always @* begin
-    if (st_aw_single) aw_len = {LEN_W{1'b0}};
-    else if (st_aw_two) aw_len = LEN_TWO;
-    else aw_len = LEN_LINE;
-  end
 
   // burst lengths for the w beat count, one entry per accepted aw
   reg  [LEN_W*WLEN_DEPTH-1:0] wlen_reg;

@@ -57,6 +57,8 @@ module dvl_ldal #(
     wb_pl_map,
     wb_pl_count,
     wb_pl_vline,
+    wb_pl_seg,
+    wb_pl_field,
 
     cancel_valid,
     cancel_age,
@@ -122,6 +124,8 @@ module dvl_ldal #(
   input [MAP_W-1:0] wb_pl_map;
   input [COUNT_W-1:0] wb_pl_count;
   input [63:6] wb_pl_vline;
+  input [VL_W-1:0] wb_pl_seg;
+  input [2:0] wb_pl_field;
 
   // fault cancellation
   output cancel_valid;
@@ -635,6 +639,7 @@ module dvl_ldal #(
   wire unused_ok = &{1'b0, beat_wide[11:6], data_twice[511:0], map_twice[63:0], fault_bytes[SP_W-1],
       error_elem[SP_W-1:VL_W], first_line_elem[SP_W-1:VL_W], first_bytes[SP_W-1], error_bytes[SP_W-1],
       beat_end[SP_W-1], cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1],
-      vstart_bytes[SP_W-1], beat_start[SP_W-1], last_line_elem[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any};
+      vstart_bytes[SP_W-1], beat_start[SP_W-1], last_line_elem[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any,
+      wb_pl_seg, wb_pl_field};
 
 endmodule

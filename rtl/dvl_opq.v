@@ -106,6 +106,7 @@ module dvl_opq #(
     p1_fault,
     p1_cause,
     p1_elem,
+    p1_seg,
     p1_tval,
     p1_va_lo,
     p1_va_hi,
@@ -133,6 +134,7 @@ module dvl_opq #(
     sth_eew,
     sth_emul,
     sth_vs3,
+    sth_vhi,
 
     st_cpl_valid,
     st_cpl_ready,
@@ -240,6 +242,7 @@ module dvl_opq #(
   input p1_fault;
   input [`DVL_CAUSE_W-1:0] p1_cause;
   input [VL_W-1:0] p1_elem;
+  input [VL_W-1:0] p1_seg;
   input [63:0] p1_tval;
   input [63:0] p1_va_lo;
   input [63:0] p1_va_hi;
@@ -270,6 +273,7 @@ module dvl_opq #(
   output [1:0] sth_eew;
   output [1:0] sth_emul;
   output [PREG_W-1:0] sth_vs3;
+  output [63:0] sth_vhi;
 
   // store completion
   input st_cpl_valid;
@@ -547,6 +551,7 @@ module dvl_opq #(
       .sth_eew(sth_eew),
       .sth_emul(sth_emul),
       .sth_vs3(sth_vs3),
+      .sth_vhi(sth_vhi),
       .st_cpl_take(st_cpl_take),
       .sq_head_fault(sq_head_fault),
       .sq_head_cause(sq_head_cause),
@@ -618,6 +623,6 @@ module dvl_opq #(
 
   assign idle = !(|lq_valid_reg) && sq_idle && !m_cpl_valid;
 
-  wire unused_bits = &{1'b0, s_uop_vsew[2], data_log[3:2], index_log[3:2], mask_round[2:0]};
+  wire unused_bits = &{1'b0, s_uop_vsew[2], data_log[3:2], index_log[3:2], mask_round[2:0], p1_seg};
 
 endmodule

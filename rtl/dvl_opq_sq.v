@@ -92,6 +92,7 @@ module dvl_opq_sq #(
     sth_eew,
     sth_emul,
     sth_vs3,
+    sth_vhi,
 
     st_cpl_take,
     sq_head_fault,
@@ -193,6 +194,7 @@ module dvl_opq_sq #(
   output [1:0] sth_eew;
   output [1:0] sth_emul;
   output [PREG_W-1:0] sth_vs3;
+  output [63:0] sth_vhi;
 
   // completion of the oldest store
   input st_cpl_take;
@@ -505,6 +507,7 @@ module dvl_opq_sq #(
   assign sth_eew = sq_eew_reg[sq_head_reg*2+:2];
   assign sth_emul = sq_emul_reg[sq_head_reg*2+:2];
   assign sth_vs3 = sq_vs3_reg[sq_head_reg*PREG_W+:PREG_W];
+  assign sth_vhi = sq_hi_reg[sq_head_reg*64+:64];
 
   // pass-1 fault of the oldest store
   assign sq_head_fault = sq_fault_reg[sq_head_reg];

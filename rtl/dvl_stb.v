@@ -35,6 +35,7 @@ module dvl_stb #(
     sth_eew,
     sth_emul,
     sth_vs3,
+    sth_vhi,
 
     sp_valid,
     sp_ready,
@@ -51,6 +52,8 @@ module dvl_stb #(
     sp_eew,
     sp_emap,
     sp_vaddr,
+    sp_seg,
+    sp_field,
 
     m_lrdd_valid,
     m_lrdd_ready,
@@ -62,7 +65,7 @@ module dvl_stb #(
     st_aw_valid,
     st_aw_ready,
     st_aw_addr,
-    st_aw_two,
+    st_aw_len,
     st_aw_single,
     st_aw_size,
     st_w_valid,
@@ -74,8 +77,9 @@ module dvl_stb #(
     st_b_err,
 
     st_wdone_valid,
-    st_wdone_line,
-    st_wdone_two,
+    st_wdone_page,
+    st_wdone_first,
+    st_wdone_last,
 
     st_cpl_valid,
     st_cpl_ready,
@@ -107,6 +111,7 @@ module dvl_stb #(
   input [1:0] sth_eew;
   input [1:0] sth_emul;
   input [PREG_W-1:0] sth_vs3;
+  input [63:0] sth_vhi;
 
   // pass-2 lines
   input sp_valid;
@@ -124,6 +129,8 @@ module dvl_stb #(
   input [1:0] sp_eew;
   input sp_emap;
   input [63:0] sp_vaddr;
+  input [VL_W-1:0] sp_seg;
+  input [2:0] sp_field;
 
   // lane port d
   output m_lrdd_valid;
@@ -137,7 +144,7 @@ module dvl_stb #(
   output st_aw_valid;
   input st_aw_ready;
   output [PA_W-1:0] st_aw_addr;
-  output st_aw_two;
+  output [7:0] st_aw_len;
   output st_aw_single;
   output [2:0] st_aw_size;
   output st_w_valid;
@@ -151,8 +158,9 @@ module dvl_stb #(
   // completion
   // the lines of a write whose response arrived
   output st_wdone_valid;
-  output [LINE_W-1:0] st_wdone_line;
-  output st_wdone_two;
+  output [LINE_W-7:0] st_wdone_page;
+  output [5:0] st_wdone_first;
+  output [5:0] st_wdone_last;
 
   output st_cpl_valid;
   input st_cpl_ready;
@@ -397,6 +405,7 @@ module dvl_stb #(
   wire [RUN_MAX-1:0] taken_ent;
 
   wire aw_take;
+  wire aw_two;
   wire w_take;
   wire lb_squash;
   wire lb_done_live;
@@ -560,7 +569,7 @@ module dvl_stb #(
       .st_aw_valid(st_aw_valid),
       .st_aw_ready(st_aw_ready),
       .st_aw_addr(st_aw_addr),
-      .st_aw_two(st_aw_two),
+      .st_aw_two(aw_two),
       .st_aw_single(st_aw_single),
       .st_aw_size(st_aw_size),
       .st_w_valid(st_w_valid),
@@ -597,9 +606,15 @@ module dvl_stb #(
   assign st_b_ready = txn_valid_reg && !cpl_valid_reg;
   wire b_take = st_b_valid && st_b_ready;
 
+  localparam [7:0] LEN_LINE = BEATS[7:0] - 8'd1;
+  localparam [7:0] LEN_TWO = {BEATS[6:0], 1'b0} - 8'd1;
+
+  assign st_aw_len = aw_two ? LEN_TWO : LEN_LINE;
+
   assign st_wdone_valid = b_take;
-  assign st_wdone_line  = txn_line_reg;
-  assign st_wdone_two   = txn_two_reg;
+  assign st_wdone_page = txn_line_reg[LINE_W-1:6];
+  assign st_wdone_first = txn_line_reg[5:0];
+  assign st_wdone_last = txn_line_reg[5:0] + {5'd0, txn_two_reg};
 
   reg [1:0] cpl_status_next;
   reg [`DVL_CAUSE_W-1:0] cpl_cause_next;
@@ -808,7 +823,7 @@ module dvl_stb #(
       txn_vaddr_reg <= lb_ni ? cur_vaddr : lb_vaddr;
       txn_last_reg <= lb_last && (!lb_ni || cur_final);
       txn_line_reg <= lb_line;
-      txn_two_reg <= st_aw_two;
+      txn_two_reg <= aw_two;
     end
 
     if (cpl_set) begin
@@ -826,7 +841,7 @@ module dvl_stb #(
 
   // mode and segment fields serve the segment payloads
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, sth_sq, sth_mode, sth_eew};
+  wire unused_inputs = &{1'b0, sth_sq, sth_mode, sth_eew, sth_vhi, sp_seg, sp_field};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

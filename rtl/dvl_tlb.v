@@ -64,12 +64,15 @@ module dvl_tlb #(
     streq_count,
     streq_eew,
     streq_emap,
+    streq_seg,
+    streq_field,
     p1_valid,
     p1_sq,
     p1_last,
     p1_fault,
     p1_cause,
     p1_elem,
+    p1_seg,
     p1_tval,
     p1_va_lo,
     p1_va_hi,
@@ -88,6 +91,8 @@ module dvl_tlb #(
     sp_count,
     sp_eew,
     sp_emap,
+    sp_seg,
+    sp_field,
     sp_vaddr,
     s_sfence_valid,
     s_sfence_ready,
@@ -175,12 +180,15 @@ module dvl_tlb #(
   input [COUNT_W-1:0] streq_count;
   input [1:0] streq_eew;
   input streq_emap;
+  input [VL_W-1:0] streq_seg;
+  input [2:0] streq_field;
   output p1_valid;
   output [SQ_W-1:0] p1_sq;
   output p1_last;
   output p1_fault;
   output [`DVL_CAUSE_W-1:0] p1_cause;
   output [VL_W-1:0] p1_elem;
+  output [VL_W-1:0] p1_seg;
   output [63:0] p1_tval;
   output [63:0] p1_va_lo;
   output [63:0] p1_va_hi;
@@ -199,6 +207,8 @@ module dvl_tlb #(
   output [COUNT_W-1:0] sp_count;
   output [1:0] sp_eew;
   output sp_emap;
+  output [VL_W-1:0] sp_seg;
+  output [2:0] sp_field;
   output [63:0] sp_vaddr;
 
   // sfence.vma
@@ -996,12 +1006,15 @@ module dvl_tlb #(
       .streq_count(streq_count),
       .streq_eew(streq_eew),
       .streq_emap(streq_emap),
+      .streq_seg(streq_seg),
+      .streq_field(streq_field),
       .p1_valid(p1_valid),
       .p1_sq(p1_sq),
       .p1_last(p1_last),
       .p1_fault(p1_fault),
       .p1_cause(p1_cause),
       .p1_elem(p1_elem),
+      .p1_seg(p1_seg),
       .p1_tval(p1_tval),
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
@@ -1020,6 +1033,8 @@ module dvl_tlb #(
       .sp_count(sp_count),
       .sp_eew(sp_eew),
       .sp_emap(sp_emap),
+      .sp_seg(sp_seg),
+      .sp_field(sp_field),
       .sp_vaddr(sp_vaddr),
       .csr_satp_mode(csr_satp_mode),
       .csr_priv(csr_priv),

@@ -39,12 +39,15 @@ module dvl_tlb_st #(
     streq_count,
     streq_eew,
     streq_emap,
+    streq_seg,
+    streq_field,
     p1_valid,
     p1_sq,
     p1_last,
     p1_fault,
     p1_cause,
     p1_elem,
+    p1_seg,
     p1_tval,
     p1_va_lo,
     p1_va_hi,
@@ -63,6 +66,8 @@ module dvl_tlb_st #(
     sp_count,
     sp_eew,
     sp_emap,
+    sp_seg,
+    sp_field,
     sp_vaddr,
     csr_satp_mode,
     csr_priv,
@@ -125,6 +130,8 @@ module dvl_tlb_st #(
   input [COUNT_W-1:0] streq_count;
   input [1:0] streq_eew;
   input streq_emap;
+  input [VL_W-1:0] streq_seg;
+  input [2:0] streq_field;
 
   // pass-1 results
   output p1_valid;
@@ -133,6 +140,7 @@ module dvl_tlb_st #(
   output p1_fault;
   output [`DVL_CAUSE_W-1:0] p1_cause;
   output [VL_W-1:0] p1_elem;
+  output [VL_W-1:0] p1_seg;
   output [63:0] p1_tval;
   output [63:0] p1_va_lo;
   output [63:0] p1_va_hi;
@@ -153,6 +161,8 @@ module dvl_tlb_st #(
   output [COUNT_W-1:0] sp_count;
   output [1:0] sp_eew;
   output sp_emap;
+  output [VL_W-1:0] sp_seg;
+  output [2:0] sp_field;
   output [63:0] sp_vaddr;
 
   // translation control
@@ -229,6 +239,8 @@ module dvl_tlb_st #(
   reg [COUNT_W-1:0] s1_count_reg;
   reg [1:0] s1_eew_reg;
   reg s1_emap_reg;
+  reg [VL_W-1:0] s1_seg_reg;
+  reg [2:0] s1_field_reg;
 
   reg s2_valid_reg;
   reg [AGE_W-1:0] s2_age_reg;
@@ -244,6 +256,8 @@ module dvl_tlb_st #(
   reg [COUNT_W-1:0] s2_count_reg;
   reg [1:0] s2_eew_reg;
   reg s2_emap_reg;
+  reg [VL_W-1:0] s2_seg_reg;
+  reg [2:0] s2_field_reg;
   reg s2_wait_walk_reg;
   reg [WALK_W-1:0] s2_walk_id_reg;
   reg s2_wait_slot_reg;
@@ -398,6 +412,8 @@ module dvl_tlb_st #(
       s1_count_reg <= streq_count;
       s1_eew_reg <= streq_eew;
       s1_emap_reg <= streq_emap;
+      s1_seg_reg <= streq_seg;
+      s1_field_reg <= streq_field;
     end else if (s1_advance || killed_by_flush(s1_age_reg, s_flush_valid, s_flush_age)) begin
       s1_valid_reg <= 1'b0;
     end
@@ -424,6 +440,8 @@ module dvl_tlb_st #(
       s2_count_reg <= s1_count_reg;
       s2_eew_reg <= s1_eew_reg;
       s2_emap_reg <= s1_emap_reg;
+      s2_seg_reg <= s1_seg_reg;
+      s2_field_reg <= s1_field_reg;
       s2_wait_walk_reg <= 1'b0;
       s2_wait_slot_reg <= 1'b0;
       s2_retry_reg <= 1'b0;
@@ -495,6 +513,7 @@ module dvl_tlb_st #(
   reg p1_fault_reg;
   reg [`DVL_CAUSE_W-1:0] p1_cause_reg;
   reg [VL_W-1:0] p1_elem_reg;
+  reg [VL_W-1:0] p1_seg_reg;
   reg [63:0] p1_va_lo_reg;
   reg [63:0] p1_va_hi_reg;
   reg [SIG_IDX_W-1:0] p1_sig_idx_reg;
@@ -511,6 +530,8 @@ module dvl_tlb_st #(
   reg [COUNT_W-1:0] sp_count_reg;
   reg [1:0] sp_eew_reg;
   reg sp_emap_reg;
+  reg [VL_W-1:0] sp_seg_reg;
+  reg [2:0] sp_field_reg;
   reg [63:0] sp_vaddr_reg;
   wire sp_kill = killed_by_flush(sp_age_reg, s_flush_valid, s_flush_age);
 
@@ -526,6 +547,7 @@ module dvl_tlb_st #(
         p1_fault_reg <= st_fault;
         p1_cause_reg <= st_cause;
         p1_elem_reg <= s2_elem_reg;
+        p1_seg_reg <= s2_seg_reg;
         p1_va_lo_reg <= s2_vaddr_reg;
         p1_va_hi_reg <= s2_vend_reg;
         p1_sig_idx_reg <= st_sig_idx;
@@ -544,6 +566,8 @@ module dvl_tlb_st #(
         sp_count_reg <= s2_count_reg;
         sp_eew_reg <= s2_eew_reg;
         sp_emap_reg <= s2_emap_reg;
+        sp_seg_reg <= s2_seg_reg;
+        sp_field_reg <= s2_field_reg;
         sp_vaddr_reg <= s2_vaddr_reg;
       end else if (sp_valid_reg && (sp_ready || sp_kill)) begin
         sp_valid_reg <= 1'b0;
@@ -557,6 +581,7 @@ module dvl_tlb_st #(
   assign p1_fault = p1_fault_reg;
   assign p1_cause = p1_cause_reg;
   assign p1_elem = p1_elem_reg;
+  assign p1_seg = p1_seg_reg;
   assign p1_tval = p1_va_lo_reg;
   assign p1_va_lo = p1_va_lo_reg;
   assign p1_va_hi = p1_va_hi_reg;
@@ -574,6 +599,8 @@ module dvl_tlb_st #(
   assign sp_count = sp_count_reg;
   assign sp_eew = sp_eew_reg;
   assign sp_emap = sp_emap_reg;
+  assign sp_seg = sp_seg_reg;
+  assign sp_field = sp_field_reg;
   assign sp_vaddr = sp_vaddr_reg;
 
   assign s2_valid = s2_valid_reg;

@@ -237,6 +237,8 @@ module dvl_top #(
   wire [                63:6] slot_pl_vline;
   wire [                 1:0] slot_pl_eew;
   wire                        slot_pl_emap;
+  wire [            VL_W-1:0] slot_pl_seg;
+  wire [                 2:0] slot_pl_field;
 
   // load port requests
   wire                        ldreq_valid;
@@ -265,6 +267,8 @@ module dvl_top #(
   wire [         COUNT_W-1:0] streq_count;
   wire [                 1:0] streq_eew;
   wire                        streq_emap;
+  wire [            VL_W-1:0] streq_seg;
+  wire [                 2:0] streq_field;
 
   // store pass 1 results
   wire                        p1_valid;
@@ -273,6 +277,7 @@ module dvl_top #(
   wire                        p1_fault;
   wire [    `DVL_CAUSE_W-1:0] p1_cause;
   wire [            VL_W-1:0] p1_elem;
+  wire [            VL_W-1:0] p1_seg;
   wire [                63:0] p1_tval;
   wire [                63:0] p1_va_lo;
   wire [                63:0] p1_va_hi;
@@ -294,6 +299,8 @@ module dvl_top #(
   wire [                 1:0] sp_eew;
   wire                        sp_emap;
   wire [                63:0] sp_vaddr;
+  wire [            VL_W-1:0] sp_seg;
+  wire [                 2:0] sp_field;
 
   // store signatures
   wire [        SQ_DEPTH-1:0] sq_sig_valid;
@@ -342,6 +349,8 @@ module dvl_top #(
   wire [           MAP_W-1:0] wb_pl_map;
   wire [         COUNT_W-1:0] wb_pl_count;
   wire [                63:6] wb_pl_vline;
+  wire [            VL_W-1:0] wb_pl_seg;
+  wire [                 2:0] wb_pl_field;
 
   // fault cancellation
   wire                        cancel_valid;
@@ -367,6 +376,7 @@ module dvl_top #(
   wire [                 1:0] sth_eew;
   wire [                 1:0] sth_emul;
   wire [          PREG_W-1:0] sth_vs3;
+  wire [                63:0] sth_vhi;
 
   // store completion
   wire                        st_cpl_valid;
@@ -377,14 +387,15 @@ module dvl_top #(
   wire [            VL_W-1:0] st_cpl_vstart;
   wire [                63:0] st_cpl_tval;
   wire                        st_wdone_valid;
-  wire [          LINE_W-1:0] st_wdone_line;
-  wire                        st_wdone_two;
+  wire [          LINE_W-7:0] st_wdone_page;
+  wire [                 5:0] st_wdone_first;
+  wire [                 5:0] st_wdone_last;
 
   // write channel between stb and axi
   wire                        st_aw_valid;
   wire                        st_aw_ready;
   wire [            PA_W-1:0] st_aw_addr;
-  wire                        st_aw_two;
+  wire [                 7:0] st_aw_len;
   wire                        st_aw_single;
   wire [                 2:0] st_aw_size;
   wire                        st_w_valid;
@@ -506,6 +517,7 @@ module dvl_top #(
       .p1_fault(p1_fault),
       .p1_cause(p1_cause),
       .p1_elem(p1_elem),
+      .p1_seg(p1_seg),
       .p1_tval(p1_tval),
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
@@ -530,6 +542,7 @@ module dvl_top #(
       .sth_eew(sth_eew),
       .sth_emul(sth_emul),
       .sth_vs3(sth_vs3),
+      .sth_vhi(sth_vhi),
       .st_cpl_valid(st_cpl_valid),
       .st_cpl_ready(st_cpl_ready),
       .st_cpl_age(st_cpl_age),
@@ -612,6 +625,8 @@ module dvl_top #(
       .slot_pl_vline(slot_pl_vline),
       .slot_pl_eew(slot_pl_eew),
       .slot_pl_emap(slot_pl_emap),
+      .slot_pl_seg(slot_pl_seg),
+      .slot_pl_field(slot_pl_field),
       .ldreq_valid(ldreq_valid),
       .ldreq_ready(ldreq_ready),
       .ldreq_age(ldreq_age),
@@ -638,6 +653,8 @@ module dvl_top #(
       .streq_count(streq_count),
       .streq_eew(streq_eew),
       .streq_emap(streq_emap),
+      .streq_seg(streq_seg),
+      .streq_field(streq_field),
       .m_lrda_valid(m_lrda_valid),
       .m_lrda_ready(m_lrda_ready),
       .m_lrda_preg(m_lrda_preg),
@@ -711,12 +728,15 @@ module dvl_top #(
       .streq_count(streq_count),
       .streq_eew(streq_eew),
       .streq_emap(streq_emap),
+      .streq_seg(streq_seg),
+      .streq_field(streq_field),
       .p1_valid(p1_valid),
       .p1_sq(p1_sq),
       .p1_last(p1_last),
       .p1_fault(p1_fault),
       .p1_cause(p1_cause),
       .p1_elem(p1_elem),
+      .p1_seg(p1_seg),
       .p1_tval(p1_tval),
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
@@ -736,6 +756,8 @@ module dvl_top #(
       .sp_eew(sp_eew),
       .sp_emap(sp_emap),
       .sp_vaddr(sp_vaddr),
+      .sp_seg(sp_seg),
+      .sp_field(sp_field),
       .s_sfence_valid(s_sfence_valid),
       .s_sfence_ready(s_sfence_ready),
       .s_sfence_rs1_valid(s_sfence_rs1_valid),
@@ -796,8 +818,9 @@ module dvl_top #(
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
       .st_wdone_valid(st_wdone_valid),
-      .st_wdone_line(st_wdone_line),
-      .st_wdone_two(st_wdone_two),
+      .st_wdone_page(st_wdone_page),
+      .st_wdone_first(st_wdone_first),
+      .st_wdone_last(st_wdone_last),
       .slot_alloc_valid(slot_alloc_valid),
       .slot_alloc_ready(slot_alloc_ready),
       .slot_tail(slot_tail),
@@ -812,6 +835,8 @@ module dvl_top #(
       .slot_pl_vline(slot_pl_vline),
       .slot_pl_eew(slot_pl_eew),
       .slot_pl_emap(slot_pl_emap),
+      .slot_pl_seg(slot_pl_seg),
+      .slot_pl_field(slot_pl_field),
       .tk_valid(tk_valid),
       .tk_ready(tk_ready),
       .tk_age(tk_age),
@@ -849,6 +874,8 @@ module dvl_top #(
       .wb_pl_map(wb_pl_map),
       .wb_pl_count(wb_pl_count),
       .wb_pl_vline(wb_pl_vline),
+      .wb_pl_seg(wb_pl_seg),
+      .wb_pl_field(wb_pl_field),
       .idle(trk_idle)
   );
 
@@ -906,6 +933,8 @@ module dvl_top #(
       .wb_pl_map(wb_pl_map),
       .wb_pl_count(wb_pl_count),
       .wb_pl_vline(wb_pl_vline),
+      .wb_pl_seg(wb_pl_seg),
+      .wb_pl_field(wb_pl_field),
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
       .ld_cpl_valid(ld_cpl_valid),
@@ -958,6 +987,7 @@ module dvl_top #(
       .sth_eew(sth_eew),
       .sth_emul(sth_emul),
       .sth_vs3(sth_vs3),
+      .sth_vhi(sth_vhi),
       .sp_valid(sp_valid),
       .sp_ready(sp_ready),
       .sp_age(sp_age),
@@ -973,6 +1003,8 @@ module dvl_top #(
       .sp_eew(sp_eew),
       .sp_emap(sp_emap),
       .sp_vaddr(sp_vaddr),
+      .sp_seg(sp_seg),
+      .sp_field(sp_field),
       .m_lrdd_valid(m_lrdd_valid),
       .m_lrdd_ready(m_lrdd_ready),
       .m_lrdd_preg(m_lrdd_preg),
@@ -982,7 +1014,7 @@ module dvl_top #(
       .st_aw_valid(st_aw_valid),
       .st_aw_ready(st_aw_ready),
       .st_aw_addr(st_aw_addr),
-      .st_aw_two(st_aw_two),
+      .st_aw_len(st_aw_len),
       .st_aw_single(st_aw_single),
       .st_aw_size(st_aw_size),
       .st_w_valid(st_w_valid),
@@ -993,8 +1025,9 @@ module dvl_top #(
       .st_b_ready(st_b_ready),
       .st_b_err(st_b_err),
       .st_wdone_valid(st_wdone_valid),
-      .st_wdone_line(st_wdone_line),
-      .st_wdone_two(st_wdone_two),
+      .st_wdone_page(st_wdone_page),
+      .st_wdone_first(st_wdone_first),
+      .st_wdone_last(st_wdone_last),
       .st_cpl_valid(st_cpl_valid),
       .st_cpl_ready(st_cpl_ready),
       .st_cpl_age(st_cpl_age),
@@ -1043,7 +1076,7 @@ module dvl_top #(
       .st_aw_valid(st_aw_valid),
       .st_aw_ready(st_aw_ready),
       .st_aw_addr(st_aw_addr),
-      .st_aw_two(st_aw_two),
+      .st_aw_len(st_aw_len),
       .st_aw_single(st_aw_single),
       .st_aw_size(st_aw_size),
       .st_w_valid(st_w_valid),

@@ -30,8 +30,9 @@ module dvl_trk #(
     cancel_valid,
     cancel_age,
     st_wdone_valid,
-    st_wdone_line,
-    st_wdone_two,
+    st_wdone_page,
+    st_wdone_first,
+    st_wdone_last,
 
     slot_alloc_valid,
     slot_alloc_ready,
@@ -47,6 +48,8 @@ module dvl_trk #(
     slot_pl_vline,
     slot_pl_eew,
     slot_pl_emap,
+    slot_pl_seg,
+    slot_pl_field,
 
     tk_valid,
     tk_ready,
@@ -87,6 +90,8 @@ module dvl_trk #(
     wb_pl_map,
     wb_pl_count,
     wb_pl_vline,
+    wb_pl_seg,
+    wb_pl_field,
 
     idle
 );
@@ -95,7 +100,7 @@ module dvl_trk #(
   `include "dvl_func.vh"
 
   localparam PTR_W = SLOT_W + 1;
-  localparam HEAD_PL_W = 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
+  localparam HEAD_PL_W = VL_W + 3 + 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
   localparam PL_W = 3 + HEAD_PL_W;
   localparam DADDR_W = (BEATS > 1) ? SLOT_W + BEAT_W : SLOT_W;
   localparam REF_W = SLOT_W + 1;
@@ -116,8 +121,9 @@ module dvl_trk #(
   input [AGE_W-1:0] cancel_age;
   /* verilator lint_on UNUSEDSIGNAL */
   input st_wdone_valid;
-  input [LINE_W-1:0] st_wdone_line;
-  input st_wdone_two;
+  input [LINE_W-7:0] st_wdone_page;
+  input [5:0] st_wdone_first;
+  input [5:0] st_wdone_last;
 
   input slot_alloc_valid;
   output slot_alloc_ready;
@@ -133,6 +139,8 @@ module dvl_trk #(
   input [63:6] slot_pl_vline;
   input [1:0] slot_pl_eew;
   input slot_pl_emap;
+  input [VL_W-1:0] slot_pl_seg;
+  input [2:0] slot_pl_field;
 
   input tk_valid;
   output tk_ready;
@@ -176,6 +184,8 @@ module dvl_trk #(
   output [MAP_W-1:0] wb_pl_map;
   output [COUNT_W-1:0] wb_pl_count;
   output [63:6] wb_pl_vline;
+  output [VL_W-1:0] wb_pl_seg;
+  output [2:0] wb_pl_field;
 
   output idle;
 
@@ -320,6 +330,8 @@ module dvl_trk #(
       .wr_data({
         slot_pl_eew,
         slot_pl_emap,
+        slot_pl_seg,
+        slot_pl_field,
         slot_pl_last,
         slot_pl_kind,
         slot_pl_elem,
@@ -468,8 +480,9 @@ module dvl_trk #(
       .s_flush_age(s_flush_age),
       .nomerge_event(s_flush_valid || cancel_valid),
       .st_wdone_valid(st_wdone_valid),
-      .st_wdone_line(st_wdone_line),
-      .st_wdone_two(st_wdone_two),
+      .st_wdone_page(st_wdone_page),
+      .st_wdone_first(st_wdone_first),
+      .st_wdone_last(st_wdone_last),
       .tk_valid(tk_valid),
       .tk_ready(tk_ready),
       .tk_age(tk_age),
@@ -575,6 +588,8 @@ module dvl_trk #(
       .wb_pl_map(wb_pl_map),
       .wb_pl_count(wb_pl_count),
       .wb_pl_vline(wb_pl_vline),
+      .wb_pl_seg(wb_pl_seg),
+      .wb_pl_field(wb_pl_field),
       .issue_ptr(issue_ptr),
       .consume_valid(consume_valid),
       .consume_live(consume_live),

@@ -54,6 +54,8 @@ module dvl_trk_head #(
     wb_pl_map,
     wb_pl_count,
     wb_pl_vline,
+    wb_pl_seg,
+    wb_pl_field,
 
     issue_ptr,
     consume_valid,
@@ -64,7 +66,7 @@ module dvl_trk_head #(
   `include "dvl_params.vh"
 
   localparam PTR_W = SLOT_W + 1;
-  localparam PL_W = 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
+  localparam PL_W = VL_W + 3 + 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
   localparam DADDR_W = (BEATS > 1) ? SLOT_W + BEAT_W : SLOT_W;
   localparam SIDE_W = `DVL_FILL_W + `DVL_CAUSE_W + BEAT_W + 2 + SLOT_W;
   localparam OUT_W = SIDE_W + PL_W + AXI_DATA_W;
@@ -103,6 +105,8 @@ module dvl_trk_head #(
   output [MAP_W-1:0] wb_pl_map;
   output [COUNT_W-1:0] wb_pl_count;
   output [63:6] wb_pl_vline;
+  output [VL_W-1:0] wb_pl_seg;
+  output [2:0] wb_pl_field;
 
   output [PTR_W-1:0] issue_ptr;
   output consume_valid;
@@ -271,7 +275,17 @@ module dvl_trk_head #(
   );
 
   assign {wb_fill, wb_cause, wb_beat, wb_beat_last, wb_err, consume_buf} = out_side;
-  assign {wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map, wb_pl_count, wb_pl_vline} = out_pl;
+  assign {
+      wb_pl_seg,
+      wb_pl_field,
+      wb_pl_last,
+      wb_pl_kind,
+      wb_pl_elem,
+      wb_pl_ofs,
+      wb_pl_map,
+      wb_pl_count,
+      wb_pl_vline
+  } = out_pl;
   assign wb_data = out_data[AXI_DATA_W-1:0];
 
   assign consume_valid = wb_valid && wb_ready && wb_beat_last;

@@ -27,8 +27,9 @@ module dvl_trk_match #(
     s_flush_age,
     nomerge_event,
     st_wdone_valid,
-    st_wdone_line,
-    st_wdone_two,
+    st_wdone_page,
+    st_wdone_first,
+    st_wdone_last,
 
     tk_valid,
     tk_ready,
@@ -97,8 +98,9 @@ module dvl_trk_match #(
   input [AGE_W-1:0] s_flush_age;
   input nomerge_event;
   input st_wdone_valid;
-  input [LINE_W-1:0] st_wdone_line;
-  input st_wdone_two;
+  input [LINE_W-7:0] st_wdone_page;
+  input [5:0] st_wdone_first;
+  input [5:0] st_wdone_last;
 
   input tk_valid;
   output tk_ready;
@@ -265,13 +267,12 @@ module dvl_trk_match #(
 
   assign tk_ready = tk_ready_reg;
 
-  // lines of the write that just completed
-  wire [LINE_W-1:0] wdone_next_line = st_wdone_line + 1'b1;
-
+  // lines of the write that just completed, one page and a range of its lines
   function automatic written;
     input [LINE_W-1:0] line;
     begin
-      written = st_wdone_valid && (line == st_wdone_line || (st_wdone_two && line == wdone_next_line));
+      written = st_wdone_valid && line[LINE_W-1:6] == st_wdone_page && line[5:0] >= st_wdone_first
+          && line[5:0] <= st_wdone_last;
     end
   endfunction
 

@@ -38,7 +38,7 @@ module dvl_axi_checker #(
     st_aw_valid,
     st_aw_ready,
     st_aw_addr,
-    st_aw_two,
+    st_aw_len,
     st_aw_single,
     st_aw_size,
     st_w_valid,
@@ -102,7 +102,7 @@ module dvl_axi_checker #(
   input st_aw_valid;
   input st_aw_ready;
   input [PA_W-1:0] st_aw_addr;
-  input st_aw_two;
+  input [7:0] st_aw_len;
   input st_aw_single;
   input [2:0] st_aw_size;
   input st_w_valid;
@@ -146,7 +146,6 @@ module dvl_axi_checker #(
   input idle;
 
   localparam [7:0] LEN_LINE = BEATS - 1;
-  localparam [7:0] LEN_TWO = 2 * BEATS - 1;
 
   // quiet port while reset is held
   // armed from the first reset edge, because flops hold random values before it
@@ -206,7 +205,7 @@ module dvl_axi_checker #(
   assert property (@(posedge clk) disable iff (rst)
       st_aw_valid && !st_aw_ready |=> st_aw_valid
       && $stable(
-      {st_aw_addr, st_aw_two, st_aw_single, st_aw_size}
+      {st_aw_addr, st_aw_len, st_aw_single, st_aw_size}
   ));
 
   st_w_stable :
@@ -227,8 +226,9 @@ module dvl_axi_checker #(
   assert property (@(posedge clk) disable iff (rst)
       m_axi_awvalid |-> m_axi_awburst == `DVL_AXI_BURST_INCR && !m_axi_awlock && m_axi_awqos == 4'd0
       && m_axi_awid == {TRK_W{1'b0}} && m_axi_awprot[2:1] == 2'b00
-      && ((m_axi_awlen == LEN_LINE || m_axi_awlen == LEN_TWO) && m_axi_awsize == AXI_SIZE
-      && m_axi_awaddr[5:0] == 6'd0 && m_axi_awcache == 4'b0011
+      && (m_axi_awsize == AXI_SIZE && m_axi_awcache == 4'b0011
+      && (m_axi_awaddr & PA_W'(BEAT_BYTES - 1)) == '0
+      && 13'(m_axi_awaddr[11:0]) + 13'((int'(m_axi_awlen) + 1) * BEAT_BYTES) <= 13'd4096
       || m_axi_awlen == 8'd0 && m_axi_awcache == 4'b0000));
 
   // burst length per store transaction, and wlast on the beat that ends it
@@ -244,7 +244,7 @@ module dvl_axi_checker #(
       beat <= 0;
     end else begin
       if (st_aw_valid && st_aw_ready) begin
-        len = st_aw_single ? 0 : st_aw_two ? 2 * BEATS - 1 : BEATS - 1;
+        len = st_aw_single ? 0 : int'(st_aw_len);
         aw_lens.push_back(len);
         w_lens.push_back(len);
       end
@@ -283,9 +283,9 @@ module dvl_axi_checker #(
 
   wire [AX_W-1:0] ar_accepted = ld_ar_single ? {ld_ar_id, ld_ar_addr, 8'd0, ld_ar_size, 4'b0000, privileged}
       : {ld_ar_id, ld_ar_addr[PA_W-1:6], 6'd0, LEN_LINE, 3'(AXI_SIZE), 4'b0011, privileged};
-  wire [7:0] aw_accepted_len = st_aw_single ? 8'd0 : st_aw_two ? LEN_TWO : LEN_LINE;
+  wire [7:0] aw_accepted_len = st_aw_single ? 8'd0 : st_aw_len;
   wire [AX_W-1:0] aw_accepted = st_aw_single ? {TRK_W'(0), st_aw_addr, 8'd0, st_aw_size, 4'b0000, privileged}
-      : {TRK_W'(0), st_aw_addr[PA_W-1:6], 6'd0, aw_accepted_len, 3'(AXI_SIZE), 4'b0011, privileged};
+      : {TRK_W'(0), st_aw_addr[PA_W-1:AXI_SIZE], AXI_SIZE'(0), aw_accepted_len, 3'(AXI_SIZE), 4'b0011, privileged};
   wire [AX_W-1:0] ar_port = {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arcache, m_axi_arprot[0]};
   wire [AX_W-1:0] aw_port = {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awcache, m_axi_awprot[0]};
 

@@ -49,7 +49,7 @@ module dvl_stb_checker #(
     st_aw_valid,
     st_aw_ready,
     st_aw_addr,
-    st_aw_two,
+    st_aw_len,
     st_aw_single,
     st_aw_size,
     st_w_valid,
@@ -135,7 +135,7 @@ module dvl_stb_checker #(
   input st_aw_valid;
   input st_aw_ready;
   input [PA_W-1:0] st_aw_addr;
-  input st_aw_two;
+  input [7:0] st_aw_len;
   input st_aw_single;
   input [2:0] st_aw_size;
   input st_w_valid;
@@ -204,7 +204,7 @@ module dvl_stb_checker #(
   assert property (@(posedge clk) disable iff (rst)
       st_aw_valid && !st_aw_ready |=> st_aw_valid
       && $stable(
-      {st_aw_addr, st_aw_two, st_aw_single, st_aw_size}
+      {st_aw_addr, st_aw_len, st_aw_single, st_aw_size}
   ));
 
   w_stable :
@@ -295,9 +295,9 @@ module dvl_stb_checker #(
   // transaction shapes: a line burst from the line start, or one aligned element
   aw_shape :
   assert property (@(posedge clk) disable iff (rst)
-      st_aw_valid |-> (st_aw_single ? !st_aw_two && (st_aw_addr & ((PA_W'(1) << st_aw_size) - 1)) == '0
+      st_aw_valid |-> (st_aw_single ? (st_aw_addr & ((PA_W'(1) << st_aw_size) - 1)) == '0
       : st_aw_size == AXI_SIZE[2:0] && st_aw_addr[5:0] == 6'd0
-      && !(st_aw_two && st_aw_addr[11:6] == 6'h3f)));
+      && (st_aw_len == 8'(BEATS - 1) || st_aw_len == 8'(2 * BEATS - 1) && st_aw_addr[11:6] != 6'h3f)));
 
   // one write transaction, and its beats match its burst
   integer txn_open;
@@ -336,7 +336,7 @@ module dvl_stb_checker #(
       if (st_aw_valid && st_aw_ready) begin
         txn_open <= txn_open + 1;
         beats_seen <= 0;
-        beats_expected <= st_aw_single ? 1 : st_aw_two ? 2 * BEATS : BEATS;
+        beats_expected <= st_aw_single ? 1 : int'(st_aw_len) + 1;
       end else if (st_b_valid && st_b_ready) begin
         txn_open <= txn_open - 1;
       end

@@ -62,6 +62,8 @@ module dvl_trk_checker #(
     wb_pl_map,
     wb_pl_count,
     wb_pl_vline,
+    wb_pl_seg,
+    wb_pl_field,
     head_reg,
     tail_reg,
     issue_ptr,
@@ -94,6 +96,8 @@ module dvl_trk_checker #(
     slot_pl_map,
     slot_pl_count,
     slot_pl_vline,
+    slot_pl_seg,
+    slot_pl_field,
     beat_index,
     beat_data
 );
@@ -144,6 +148,8 @@ module dvl_trk_checker #(
   input [MAP_W-1:0] wb_pl_map;
   input [COUNT_W-1:0] wb_pl_count;
   input [63:6] wb_pl_vline;
+  input [VL_W-1:0] wb_pl_seg;
+  input [2:0] wb_pl_field;
   input [PTR_W-1:0] head_reg;
   input [PTR_W-1:0] tail_reg;
   input [PTR_W-1:0] issue_ptr;
@@ -176,6 +182,8 @@ module dvl_trk_checker #(
   input [MAP_W-1:0] slot_pl_map;
   input [COUNT_W-1:0] slot_pl_count;
   input [63:6] slot_pl_vline;
+  input [VL_W-1:0] slot_pl_seg;
+  input [2:0] slot_pl_field;
   input [BEAT_W-1:0] beat_index;
   input [AXI_DATA_W-1:0] beat_data;
 
@@ -197,7 +205,8 @@ module dvl_trk_checker #(
 
   wb_stable: assert property (@(posedge clk) disable iff (rst)
       wb_valid && !wb_ready |=> wb_valid && $stable({wb_fill, wb_err, wb_cause, wb_beat, wb_beat_last,
-      wb_data, wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map, wb_pl_count, wb_pl_vline}));
+      wb_data, wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map, wb_pl_count, wb_pl_vline,
+      wb_pl_seg, wb_pl_field}));
 
   // read beats
   // element reads of non-idempotent slots, at most one outstanding
@@ -292,7 +301,7 @@ module dvl_trk_checker #(
   // Twins of the dvl_trk_head formal proof. Every write-back item belongs to the oldest slot,
   // which must be filled. A live slot gives each of its beats once, lowest first, from its own
   // buffer word, and the payload is the one stored at the slot's allocation.
-  localparam HEAD_PL_W = 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
+  localparam HEAD_PL_W = VL_W + 3 + 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
   localparam STALL_BOUND = 3;
 
   function automatic int unsigned word_of(logic [SLOT_W-1:0] buffer, logic [BEAT_W-1:0] beat);
@@ -312,15 +321,17 @@ module dvl_trk_checker #(
   wire [BEATS-1:0] head_left = head_beats & ~head_done;
   wire [BEATS-1:0] head_next = head_left & ~(head_left - 1'b1);
   wire [BEATS-1:0] wb_onehot = BEATS'(1) << wb_beat;
-  wire [HEAD_PL_W-1:0] wb_pl = {wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map, wb_pl_count, wb_pl_vline};
+  wire [HEAD_PL_W-1:0] wb_pl = {
+    wb_pl_seg, wb_pl_field, wb_pl_last, wb_pl_kind, wb_pl_elem, wb_pl_ofs, wb_pl_map, wb_pl_count, wb_pl_vline
+  };
   wire head_ready = head_reg != tail_reg && slot_filled_reg[head_index]
       && (!head_live || (head_beats & ~buf_arrived_reg[head_buf*BEATS+:BEATS]) == '0);
   wire wb_take = wb_valid && wb_ready;
 
   always @(posedge clk) begin
     if (alloc_take) begin
-      pl_shadow[slot_tail] <= {slot_pl_last, slot_pl_kind, slot_pl_elem, slot_pl_ofs, slot_pl_map, slot_pl_count,
-                               slot_pl_vline};
+      pl_shadow[slot_tail] <= {slot_pl_seg, slot_pl_field, slot_pl_last, slot_pl_kind, slot_pl_elem, slot_pl_ofs,
+                               slot_pl_map, slot_pl_count, slot_pl_vline};
     end
     if (beat_valid) data_shadow[word_of(beat_buf, beat_index)] <= beat_data;
     if (rst || consume_valid) head_done <= '0;
@@ -367,8 +378,9 @@ module dvl_trk_match_checker #(
     input [NTRK*LINE_W-1:0] trk_line_reg,
     input nomerge_event,
     input st_wdone_valid,
-    input [LINE_W-1:0] st_wdone_line,
-    input st_wdone_two,
+    input [LINE_W-7:0] st_wdone_page,
+    input [5:0] st_wdone_first,
+    input [5:0] st_wdone_last,
     input m2_valid_reg,
     input m2_ni_reg,
     input m2_alloc_ni,
@@ -398,7 +410,8 @@ module dvl_trk_match_checker #(
 
 
   function automatic bit store_wrote(logic [LINE_W-1:0] line);
-    return st_wdone_valid && (line == st_wdone_line || (st_wdone_two && line == LINE_W'(st_wdone_line + 1)));
+    return st_wdone_valid && line[LINE_W-1:6] == st_wdone_page && line[5:0] >= st_wdone_first
+        && line[5:0] <= st_wdone_last;
   endfunction
 
   // Trackers in flight at a flush, a cancellation or a store write of their line, kept apart from the

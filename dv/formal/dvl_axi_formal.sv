@@ -12,7 +12,7 @@ module dvl_axi_formal (
     input        ld_r_ready,
     input        st_aw_valid,
     input [11:0] st_aw_addr,
-    input        st_aw_two,
+    input  [7:0] st_aw_len,
     input        st_aw_single,
     input [ 2:0] st_aw_size,
     input        st_w_valid,
@@ -38,7 +38,7 @@ module dvl_axi_formal (
   localparam STRB_W = DATA_W / 8;
   localparam BEATS = 8;
   localparam [7:0] LEN_LINE = BEATS - 1;
-  localparam [7:0] LEN_TWO = 2 * BEATS - 1;
+  localparam AXI_SIZE = 3;
   localparam [2:0] SIZE_PORT = 3'd3;
   localparam AX_W = TRK_W + PA_W + 8 + 3 + 4 + 3;
   localparam W_W = DATA_W + STRB_W + 1;
@@ -119,7 +119,7 @@ module dvl_axi_formal (
       .st_aw_valid(st_aw_valid),
       .st_aw_ready(st_aw_ready),
       .st_aw_addr(st_aw_addr),
-      .st_aw_two(st_aw_two),
+      .st_aw_len(st_aw_len),
       .st_aw_single(st_aw_single),
       .st_aw_size(st_aw_size),
       .st_w_valid(st_w_valid),
@@ -197,8 +197,8 @@ module dvl_axi_formal (
   wire [3:0] ar_cache = ld_ar_single ? 4'b0000 : 4'b0011;
   wire [AX_W-1:0] ar_expect = {ld_ar_id, ar_addr, ar_len, ar_size, ar_cache, prot};
 
-  wire [PA_W-1:0] aw_addr = st_aw_single ? st_aw_addr : {st_aw_addr[PA_W-1:6], 6'd0};
-  wire [7:0] aw_len = st_aw_single ? 8'd0 : st_aw_two ? LEN_TWO : LEN_LINE;
+  wire [PA_W-1:0] aw_addr = st_aw_single ? st_aw_addr : {st_aw_addr[PA_W-1:AXI_SIZE], {AXI_SIZE{1'b0}}};
+  wire [7:0] aw_len = st_aw_single ? 8'd0 : st_aw_len;
   wire [2:0] aw_size = st_aw_single ? st_aw_size : SIZE_PORT;
   wire [3:0] aw_cache = st_aw_single ? 4'b0000 : 4'b0011;
   wire [AX_W-1:0] aw_expect = {{TRK_W{1'b0}}, aw_addr, aw_len, aw_size, aw_cache, prot};

@@ -28,7 +28,7 @@ module dvl_trk_head_formal (
   localparam VL_W = 8;
   localparam MAP_W = 64;
   localparam COUNT_W = 7;
-  localparam PL_W = 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
+  localparam PL_W = VL_W + 3 + 1 + `DVL_REQ_W + VL_W + 6 + MAP_W + COUNT_W + 58;
   localparam DADDR_W = SLOT_W + BEAT_W;
   localparam STALL_BOUND = 3;
 
@@ -63,6 +63,8 @@ module dvl_trk_head_formal (
   wire [           MAP_W-1:0] wb_pl_map;
   wire [         COUNT_W-1:0] wb_pl_count;
   wire [                63:6] wb_pl_vline;
+  wire [            VL_W-1:0] wb_pl_seg;
+  wire [                 2:0] wb_pl_field;
   wire [           PTR_W-1:0] issue_ptr;
   wire                        consume_valid;
   wire                        consume_live;
@@ -117,6 +119,8 @@ module dvl_trk_head_formal (
       .wb_pl_map(wb_pl_map),
       .wb_pl_count(wb_pl_count),
       .wb_pl_vline(wb_pl_vline),
+      .wb_pl_seg(wb_pl_seg),
+      .wb_pl_field(wb_pl_field),
       .issue_ptr(issue_ptr),
       .consume_valid(consume_valid),
       .consume_live(consume_live),

@@ -7,14 +7,15 @@ module dvl_trk_match_formal (
     input [             3:0] s_flush_age,
     input                    cancel_valid,
     input                    st_wdone_valid,
-    input [             5:0] st_wdone_line,
-    input                    st_wdone_two,
+    input [             1:0] st_wdone_page,
+    input [             5:0] st_wdone_first,
+    input [             5:0] st_wdone_last,
     input                    tk_valid,
     input [             3:0] tk_age,
     input [             2:0] tk_slot,
     input [ `DVL_FILL_W-1:0] tk_fill,
     input [`DVL_CAUSE_W-1:0] tk_cause,
-    input [             5:0] tk_line,
+    input [             7:0] tk_line,
     input                    tk_ni,
     input [             2:0] slot_head,
     input [             7:0] buf_free,
@@ -31,7 +32,7 @@ module dvl_trk_match_formal (
 
   localparam NTRK = 4;
   localparam TRK_W = 2;
-  localparam LINE_W = 6;
+  localparam LINE_W = 8;
   localparam SLOT_W = 3;
   localparam BEATS = 8;
   localparam BEAT_W = 3;
@@ -80,7 +81,7 @@ module dvl_trk_match_formal (
       .NWALK(1),
       .NADDR(1),
       .NPARK(2),
-      .PA_W(12),
+      .PA_W(14),
       .AGE_W(4)
   ) dut (
       .clk(clk),
@@ -89,8 +90,9 @@ module dvl_trk_match_formal (
       .s_flush_age(s_flush_age),
       .nomerge_event(s_flush_valid || cancel_valid),
       .st_wdone_valid(st_wdone_valid),
-      .st_wdone_line(st_wdone_line),
-      .st_wdone_two(st_wdone_two),
+      .st_wdone_page(st_wdone_page),
+      .st_wdone_first(st_wdone_first),
+      .st_wdone_last(st_wdone_last),
       .tk_valid(tk_valid),
       .tk_ready(tk_ready),
       .tk_age(tk_age),

@@ -38,8 +38,9 @@ module dvl_trk_tb #(
   logic                    cancel_valid;
   logic [       AGE_W-1:0] cancel_age;
   logic                    st_wdone_valid;
-  logic [      LINE_W-1:0] st_wdone_line;
-  logic                    st_wdone_two;
+  logic [      LINE_W-7:0] st_wdone_page;
+  logic [             5:0] st_wdone_first;
+  logic [             5:0] st_wdone_last;
   logic                    slot_alloc_valid;
   logic                    slot_alloc_ready;
   logic [      SLOT_W-1:0] slot_tail;
@@ -122,8 +123,9 @@ module dvl_trk_tb #(
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
       .st_wdone_valid(st_wdone_valid),
-      .st_wdone_line(st_wdone_line),
-      .st_wdone_two(st_wdone_two),
+      .st_wdone_page(st_wdone_page),
+      .st_wdone_first(st_wdone_first),
+      .st_wdone_last(st_wdone_last),
       .slot_alloc_valid(slot_alloc_valid),
       .slot_alloc_ready(slot_alloc_ready),
       .slot_tail(slot_tail),
@@ -237,12 +239,12 @@ module dvl_trk_tb #(
     bit ni;
   } dir_rec_t;
 
-  // a flush or cancellation covers every line, a store write one or two
+  // a flush or cancellation covers every line, a store write a range of lines in one page
   typedef struct {
     longint cycle;
     bit every_line;
     logic [LINE_W-1:0] line;
-    bit two;
+    logic [5:0] last;
   } nomerge_rec_t;
 
   slot_rec_t slots[int];
@@ -425,7 +427,8 @@ module dvl_trk_tb #(
   endfunction
 
   function automatic bit covers(nomerge_rec_t event_rec, logic [LINE_W-1:0] line);
-    return event_rec.every_line || line == event_rec.line || (event_rec.two && line == event_rec.line + 1'b1);
+    return event_rec.every_line || (line[LINE_W-1:6] == event_rec.line[LINE_W-1:6]
+        && line[5:0] >= event_rec.line[5:0] && line[5:0] <= event_rec.last);
   endfunction
 
   task automatic fail(string text);
@@ -456,8 +459,9 @@ module dvl_trk_tb #(
     cancel_valid <= 1'b0;
     cancel_age <= '0;
     st_wdone_valid <= 1'b0;
-    st_wdone_line <= '0;
-    st_wdone_two <= 1'b0;
+    st_wdone_page <= '0;
+    st_wdone_first <= '0;
+    st_wdone_last <= '0;
     slot_alloc_valid <= 1'b0;
     slot_pl_last <= 1'b0;
     slot_pl_kind <= '0;
@@ -777,14 +781,15 @@ module dvl_trk_tb #(
 
       // events of the cycle that ends
       if (s_flush_valid) begin
-        nomerge_events.push_back('{cycle: cyc, every_line: 1, line: '0, two: 0});
+        nomerge_events.push_back('{cycle: cyc, every_line: 1, line: '0, last: '0});
         kill_ops(s_flush_age, 1);
       end
       if (cancel_valid) begin
-        nomerge_events.push_back('{cycle: cyc, every_line: 1, line: '0, two: 0});
+        nomerge_events.push_back('{cycle: cyc, every_line: 1, line: '0, last: '0});
         kill_ops(cancel_age, 0);
       end
-      if (st_wdone_valid) nomerge_events.push_back('{cycle: cyc, every_line: 0, line: st_wdone_line, two: st_wdone_two});
+      if (st_wdone_valid)
+        nomerge_events.push_back('{cycle: cyc, every_line: 0, line: {st_wdone_page, st_wdone_first}, last: st_wdone_last});
 
       // events of the next cycle
       s_flush_valid <= 1'b0;
@@ -807,17 +812,27 @@ module dvl_trk_tb #(
       // store writes, mostly to lines in use and some covering the line below a pool line too
       if (write_req != write_ack) begin
         st_wdone_valid <= 1'b1;
-        st_wdone_line <= write_req_line;
-        st_wdone_two <= write_req_two;
+        st_wdone_page <= write_req_line[LINE_W-1:6];
+        st_wdone_first <= write_req_line[5:0];
+        st_wdone_last <= write_req_line[5:0] + 6'((write_req_two && write_req_line[5:0] != 6'h3f) ? 1 : 0);
         write_ack = write_req;
       end else if (events_random && $urandom_range(0, 99) == 0) begin
         int roll;
+        int span;
+        logic [LINE_W-1:0] first_line;
         roll = $urandom_range(0, 9);
+        if (roll < 6) first_line = pool[$urandom_range(0, NPOOL - 1)];
+        else if (roll < 8) first_line = pool[$urandom_range(0, NPOOL - 1)] - 1'b1;
+        else first_line = LINE_W'({$urandom, $urandom});
+        roll = $urandom_range(0, 7);
+        if (roll < 4) span = 0;
+        else if (roll < 6) span = 1;
+        else span = $urandom_range(0, 63);
+        if (span > 63 - int'(first_line[5:0])) span = 63 - int'(first_line[5:0]);
         st_wdone_valid <= 1'b1;
-        st_wdone_two <= ($urandom_range(0, 3) == 0);
-        if (roll < 6) st_wdone_line <= pool[$urandom_range(0, NPOOL - 1)];
-        else if (roll < 8) st_wdone_line <= pool[$urandom_range(0, NPOOL - 1)] - 1'b1;
-        else st_wdone_line <= LINE_W'({$urandom, $urandom});
+        st_wdone_page <= first_line[LINE_W-1:6];
+        st_wdone_first <= first_line[5:0];
+        st_wdone_last <= first_line[5:0] + 6'(span);
       end
       s_commit_valid <= ($urandom_range(0, 3) == 0);
       s_commit_age <= AGE_W'($urandom);
