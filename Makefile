@@ -14,6 +14,8 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
+MUTANT_PROOF_TIMEOUT ?= 2400
+MUTANT_PROOF_JOBS ?= 2
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 4
 COVERAGE_TIMEOUT ?= 300
@@ -113,7 +115,8 @@ mutants:
 
 # eqy proofs of the mutant rows marked equivalent
 mutant-proofs:
-	$(PYTHON) scripts/mutants.py prove --table dv/mutants/mutants.tsv --build $(BUILD)/mutant-proofs --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py prove --table dv/mutants/mutants.tsv --build $(BUILD)/mutant-proofs \
+		--jobs $(MUTANT_PROOF_JOBS) --timeout $(MUTANT_PROOF_TIMEOUT)
 
 # proofs of dv/formal at small sizes
 .PHONY: formal

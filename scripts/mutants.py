@@ -6,8 +6,10 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 import regress
 
@@ -324,17 +326,28 @@ def prove(args):
             sources = " ".join(os.path.join(folder, item) for item in files if item != "dvl_top.v")
             return (f"read_slang -I{folder} {' '.join(params)} {sources} --top {top}\n"
                     f"prep -top {top}\nmemory_map\n")
+        # a unit splits into thousands of partitions, and sat proves each inside one yosys process where sby
+        # would start a solver per partition; sby takes any partition that sat leaves undecided
         with open(os.path.join(work, "mutant.eqy"), "w") as out:
             out.write("[gold]\n" + design(os.path.abspath(args.rtl)) + "\n[gate]\n" + design(rtl_copy)
+                      + "\n[strategy sat]\nuse sat\ndepth 4\n"
                       + "\n[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n")
-        result = subprocess.run(["eqy", "-f", "mutant.eqy", "-j", str(args.jobs)], cwd=work,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                text=True)
-        with open(os.path.join(work, "eqy.log"), "w") as out:
-            out.write(result.stdout)
-        good = result.returncode == 0 and "DONE (PASS" in result.stdout
+        start = time.monotonic()
+        with open(os.path.join(work, "eqy.log"), "w") as log:
+            process = subprocess.Popen(["eqy", "-f", "mutant.eqy", "-j", str(args.jobs)], cwd=work, stdout=log,
+                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, start_new_session=True)
+            try:
+                code = process.wait(timeout=args.timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code = None
+        seconds = time.monotonic() - start
+        with open(os.path.join(work, "eqy.log"), errors="replace") as log:
+            good = code == 0 and "DONE (PASS" in log.read()
+        detail = f"time-out after {args.timeout} s" if code is None else f"{seconds:.0f} s"
         print(f"{'PROVED' if good else 'NOT PROVED'} {row['id']} {row['unit']} {row['file']}:{row['line']} "
-              f"(log {work}/eqy.log)", flush=True)
+              f"at {args.config} sizes, {detail} (log {work}/eqy.log)", flush=True)
         failed += 0 if good else 1
     print(f"{len(rows) - failed} passed, {failed} failed")
     return 0 if rows and failed == 0 else 1
@@ -361,8 +374,9 @@ def main():
     prove_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     prove_parser.add_argument("--rtl", default="rtl")
     prove_parser.add_argument("--build", default="build/mutant-proofs")
-    prove_parser.add_argument("--config", default="edge")
+    prove_parser.add_argument("--config", default="x_small")
     prove_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    prove_parser.add_argument("--timeout", type=int, default=2400)
     prove_parser.add_argument("--ids", nargs="*", help="rows to prove; default: the rows marked equivalent")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "prove": prove}[args.command](args)
