@@ -798,8 +798,9 @@ error. One row left the table when its line was rewritten, and one more row
 was drawn to replace it.
 
 Rows marked equivalent are proved equal to the design by eqy on their own
-module (``make mutant-proofs``, outside CI). At most two rows may be waived,
-each with its reason in the table.
+module with its submodules, at the ``x_small`` sizes (``make mutant-proofs``,
+outside CI). At most two rows may be waived, each with its reason in the
+table.
 
 .. list-table::
    :header-rows: 1
@@ -817,10 +818,45 @@ each with its reason in the table.
      - 18 and 27
 
 CI runs the rows of all seven units. The equivalence proofs are not rerun
-there. They were last completed before ``dvl_ldal`` was split into its
-descriptor queue and lane write modules. Row 18's line stayed in
-``dvl_ldal.v``, and a later proof of that row stopped unfinished after 1,968
-of 5,358 partitions, none of them failed.
+there.
+
+eqy matches the nets of the design and of the mutant by name and cuts both at
+every matched net, which splits a unit into thousands of partitions. Each
+partition is proved by induction to depth 4, first by the Yosys ``sat``
+command and, where that leaves it undecided, by SymbiYosys with Bitwuzla.
+``sat`` runs inside one Yosys process per partition and is used first,
+because SymbiYosys takes one to three seconds for each partition, and an
+earlier proof of row 18 by SymbiYosys alone, at the edge sizes, stopped
+unfinished after 1,968 of 5,358 partitions. A proof runs with two jobs and
+is stopped after 40 minutes (``MUTANT_PROOF_JOBS`` and
+``MUTANT_PROOF_TIMEOUT``). A row whose proof fails, errs or is stopped is
+reported as not proved, and ``make mutant-proofs`` fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - module
+     - partitions
+     - result
+     - time
+   * - 18
+     - ``dvl_ldal`` with its five submodules
+     - 5,208
+     - proved, every partition by ``sat``
+     - 819 s
+   * - 27
+     - ``dvl_tlb_attr``
+     - 305
+     - proved, every partition by ``sat``
+     - 74 s
+
+The figures are from one run of ``make mutant-proofs`` on a shared machine.
+Row 27 was also proved at the edge sizes with SymbiYosys alone (305
+partitions in 491 s). To show that the flow can fail, row 3, which the tests
+kill, was put through the same proof (``scripts/mutants.py prove --ids 3``)
+and was not proved, because the partitions of four carry registers in
+``dvl_ldal_lane`` were found to differ.
 
 Formal proofs
 -------------
