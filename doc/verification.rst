@@ -1053,14 +1053,19 @@ hold no point, which is why ``dvl_top`` has none.
 
 The runs are lines of ``dv/tests/regress.txt`` and ``dv/tests/perf.txt`` with
 their seeds: the 2,000-op ``random_faults``, ``random_dense`` and
-``random_mix`` runs of the edge build, its directed tests, and 38 of the
-shorter directed runs of the server build. The server's random runs and its
-longer directed runs (such as ``seg_boundary``, ``fault_stride`` and
-``seg_straddle_second``) are left out to save time. The short ``us_load``,
-``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs of the CI
-extremes with one lane (``x_small`` with a 64-bit port, ``x_wide`` with a
-512-bit port and two addresses a cycle) reach code that depends on those
-sizes.
+``random_mix`` runs of the edge build and its two ``random_xlate`` runs, its
+directed tests, the 1,000-op ``random_xlate`` run of the server build, and 38
+of the shorter directed runs of the server build. The server's
+``random_faults`` run (seed 53) is cut to 500 of its 2,000 ops, because the
+whole run takes four times as long. The server's other
+random runs and its longer directed runs (such as ``seg_boundary``,
+``fault_stride`` and ``seg_straddle_second``) are left out to save time. The
+short ``us_load``, ``us_store``, ``random_faults`` and
+``random_faults_contiguous`` runs of the CI extremes with one lane
+(``x_small`` with a 64-bit port, ``x_wide`` with a 512-bit port and two
+addresses a cycle) reach code that depends on those sizes, and the 300-op
+``random_xlate`` run of ``x_small`` is the only run that moves a superpage
+victim in ``dvl_tlb_array``.
 
 The target fails when
 
@@ -1090,12 +1095,22 @@ load and as a store (fault-only-first as a load only), every segment field count
 every EEW of each form, the eight policies, the start points, each completion
 status and trap cause, the three kinds of mask, the AXI errors on reads and
 writes with reordered, interleaved and held responses, random and trap
-flushes, SFENCE.VMA, attribute table writes, squashed ops and non-idempotent
-accesses. A point is reached when the counts of all runs add up to at least one.
+flushes, SFENCE.VMA and each of its four forms, attribute table writes,
+squashed ops, ASID and mode changes, actions applied with ops in flight and
+non-idempotent accesses, the walker's answers by leaf size, its page and
+access faults and Sv48 walks, and the folds, moved pages, copied pages,
+ASID takeovers and stale reads of ``random_xlate``. A point is reached when
+the counts of all runs add up to at least one.
 
-``make coverage`` gives these figures over 93 runs of the four builds, with the
-one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 123 cover
-points (the CI run of the final design).
+A stale read is counted only when a load reads a copied read-only page
+through the old translation, which the TLB must still hold at that moment.
+No test promises it. Of the coverage runs, edge seed 312 gives four and x_small
+seed 314 two, while edge seed 313 and server seed 311 give none, so a change
+of TLB timing can leave this point unreached.
+
+``make coverage`` gives these figures over 98 runs of the four builds, with the
+one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 142 cover
+points.
 
 .. list-table::
    :header-rows: 1
@@ -1110,8 +1125,8 @@ points (the CI run of the final design).
      - 770 of 770 (100%)
      - 409 of 409 (100%)
    * - ``dvl_tlb*``
-     - 827 of 831 (99.5%)
-     - 253 of 257 (98.4%)
+     - 825 of 828 (99.6%)
+     - 256 of 257 (99.6%)
    * - ``dvl_trk*``
      - 335 of 335 (100%)
      - 137 of 137 (100%)
@@ -1128,8 +1143,8 @@ points (the CI run of the final design).
      - 54 of 54 (100%)
      - 15 of 15 (100%)
    * - total
-     - 3,014 of 3,024 (99.7%)
-     - 1,450 of 1,459 (99.4%)
+     - 3,012 of 3,021 (99.7%)
+     - 1,453 of 1,459 (99.6%)
 
 No run reaches these points, which are gaps of the tests:
 
@@ -1137,13 +1152,18 @@ No run reaches these points, which are gaps of the tests:
   fill (six lines), and the fault arms of the first element and address of a
   faulting run in element form that has no valid entry,
 * in ``dvl_tlb``, a Bare-mode load of a non-idempotent region that parks until
-  its op may read device memory (three lines),
-* in ``dvl_tlb_array``, a superpage fill that moves the superpage victim (one
-  line and three branches).
+  its op may read device memory (three lines and one branch).
 
-Two full runs of ``make coverage`` at ``JOBS=3`` on a shared machine with a
-load average of 17 to 20 took 803 s and 1,287 s, each with about 1,570 s of
-processor time, most of it in the four instrumented builds.
+A full run of ``make coverage`` from an empty build folder with the default
+``JOBS`` of 8, on an eight-core machine shared with other work at a load
+average of 12 to 23, took 1,469 s and 2,399 s of processor time. Most of it
+went to the four instrumented builds, and the server build alone took
+1,411 s. The runs that follow it took about a minute, the longest being the
+server ``random_xlate`` (54 s) and ``random_faults`` (39 s). Spread over two
+idle cores, the same processor time comes to about 20 minutes. Before the
+server ``random_faults`` and the ``random_xlate`` runs were added, two runs
+of an earlier design at ``JOBS=3`` and a load average of 17 to 20 took 803 s
+and 1,287 s, each with about 1,570 s of processor time.
 
 Layout and gate-level runs
 --------------------------
