@@ -1053,8 +1053,8 @@ hold no point, which is why ``dvl_top`` has none.
 
 The runs are lines of ``dv/tests/regress.txt`` and ``dv/tests/perf.txt`` with
 their seeds: the 2,000-op ``random_faults``, ``random_dense`` and
-``random_mix`` runs of the edge build and its two ``random_xlate`` runs, its
-directed tests, the 1,000-op ``random_xlate`` run of the server build, and 38
+``random_mix`` runs of the edge build, its two ``random_xlate`` runs and its
+``stale_xlate`` run, its directed tests, the 1,000-op ``random_xlate`` run of the server build, and 38
 of the shorter directed runs of the server build. The server's
 ``random_faults`` run (seed 53) is cut to 500 of its 2,000 ops, because the
 whole run takes four times as long. The server's other
@@ -1102,11 +1102,11 @@ access faults and Sv48 walks, and the folds, moved pages, copied pages,
 ASID takeovers and stale reads of ``random_xlate``. A point is reached when
 the counts of all runs add up to at least one.
 
-A stale read is counted only when a load reads a copied read-only page
-through the old translation, which the TLB must still hold at that moment.
-No test promises it. Of the coverage runs, edge seed 312 gives four and x_small
-seed 314 two, while edge seed 313 and server seed 311 give none, so a change
-of TLB timing can leave this point unreached.
+A stale read is counted when a load reads a page through a translation the
+TLB still holds after the page tables changed. ``stale_xlate`` promises it and
+prints it as a ``COVER`` line, and its edge run (seed 302, 88 stale reads) is
+one of the coverage runs. Of the ``random_xlate`` runs, edge seed 312 gives
+four and x_small seed 314 two.
 
 ``make coverage`` gives these figures over 98 runs of the four builds, with the
 one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 142 cover

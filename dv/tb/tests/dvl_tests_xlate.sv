@@ -2,6 +2,7 @@
 // translation; loads before the fence may read the old frame, which the address monitor accepts as a
 // stale read, and every access after the fence must use the new frame once the old one has changed
 class dvl_test_stale_xlate extends dvl_test_corner_base;
+  dvl_random_cover coverage;
   u64_t pages[$];
   u64_t old_frames[$];
   u64_t new_frames[$];
@@ -58,6 +59,10 @@ class dvl_test_stale_xlate extends dvl_test_corner_base;
              env.addr.stale_reads, pages.size());
     if (env.addr.stale_reads == 0)
       env.fail("stale_xlate: no read used the old translation before the fence, so the stale path was not taken");
+    coverage = new();
+    coverage.add("xlate.stale_read", env.addr.stale_reads);
+    coverage.promise("xlate.stale_read");
+    coverage.report(env, "stale_xlate");
   endfunction
 endclass
 
