@@ -166,12 +166,18 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory 
 	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) PNR_CFG=$(PNR_CFG) PNR_UNIT=$(PNR_UNIT) \
 	NUM_CORES=$(PNR_CORES)
 PNR_PARAMS = $(shell sed -n 's/^-G//p' $(RTL)/dvl_$(PNR_CFG).f)
+PNR_LIBS = $(shell $(PNR_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+PNR_FLAT = $(PNR_GATE)/dvl_top_flat.v
 ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_COMB_MODELS = $(foreach name,AO INVBUF OA SIMPLE,$(ASAP7_CELLS)/asap7sc7p5t_$(name)_RVT_TT_201020.v)
 ICARUS ?= iverilog
 VVP ?= vvp
 
-.PHONY: pnr pnr-units pnr-unit pnr-flow pnr-flow-synth pnr-check pnr-sizes pnr-netlist pnr-gate-reset pnr-gate-test
+# the gate-level model runs one short test, so its c++ is compiled without optimisation
+PNR_GATE_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: pnr pnr-units pnr-unit pnr-flow pnr-flow-synth pnr-check pnr-sizes pnr-netlist pnr-gate-reset \
+	pnr-gate-flat pnr-gate-test
 
 pnr:
 	$(MAKE) --no-print-directory pnr-units
@@ -240,17 +246,25 @@ pnr-gate-reset: pnr-netlist
 	$(VVP) -n $(PNR_GATE)/reset.vvp > $(PNR_GATE)/reset.txt
 	@grep -q "^GATE RESET PASSED" $(PNR_GATE)/reset.txt || { cat $(PNR_GATE)/reset.txt; exit 1; }
 
-# one top-level test on the same netlist, with the port checker only, because the bound checkers
-# of the units need the rtl hierarchy
-pnr-gate-test: pnr-netlist
+# the same netlist with every cell flattened into the gates and flops of its liberty function,
+# because verilator cannot read the platform's udp flops and stalls in its front end on the cell models
+pnr-gate-flat: pnr-netlist
+	@test -n "$(PNR_LIBS)" || { echo "pnr: the flow names no liberty files"; exit 1; }
+	PNR_GATE_LIBS="$(PNR_LIBS)" PNR_GATE_NETLIST=$(PNR_NETLIST) PNR_GATE_OUT=$(PNR_GATE)/flat.v \
+		PNR_GATE_STAT=$(PNR_GATE)/flat_stat.txt $(YOSYS) -q -l $(PNR_GATE)/flat.log -c syn/pnr/gate_flat.tcl \
+		> /dev/null 2>&1 || { tail -20 $(PNR_GATE)/flat.log; echo "pnr: flattening failed"; exit 1; }
+	$(PYTHON) syn/pnr/gate_wrap.py --rtl-top $(RTL)/dvl_top.v --netlist $(PNR_GATE)/flat.v --out $(PNR_FLAT)
+
+# one top-level test on the flattened netlist, with the port checker only, because the bound
+# checkers of the units need the rtl hierarchy
+pnr-gate-test: pnr-gate-flat
 	@mkdir -p $(PNR_GATE)/tb
 	sed -e '/checkers\//{/dvl_port_checker/!d}' -e 's|^+incdir+|+incdir+$(CURDIR)/dv/|' -e '/^[^+]/s|^|$(CURDIR)/dv/|' \
 		dv/tb.f > $(PNR_GATE)/tb.f
-	$(VERILATOR_TB) -Wno-lint -Wno-style $(PNR_PARAMS:%=-G%) $(ASAP7_COMB_MODELS) $(ASAP7_CELLS)/dff.v dv/gate/dvl_gate_flops.v \
-		$(ASAP7_CELLS)/empty.v $(PNR_GATE)/dvl_top_gate.v -F $(PNR_GATE)/tb.f --Mdir $(PNR_GATE)/tb \
-		> $(PNR_GATE)/tb_build.log 2>&1 || { tail -20 $(PNR_GATE)/tb_build.log; exit 1; }
-	$(PNR_GATE)/tb/Vdvl_tb_top +TEST=$(PNR_TEST) +SEED=$(PNR_SEED) $(PNR_ARGS) +verilator+rand+reset+2 \
-		> $(PNR_GATE)/test.log 2>&1 || { tail -20 $(PNR_GATE)/test.log; exit 1; }
+	$(VERILATOR_TB) -Wno-lint -Wno-style $(PNR_PARAMS:%=-G%) $(PNR_GATE_TB_FLAGS) $(PNR_FLAT) -F $(PNR_GATE)/tb.f \
+		--Mdir $(PNR_GATE)/tb > $(PNR_GATE)/tb_build.log 2>&1 || { tail -20 $(PNR_GATE)/tb_build.log; exit 1; }
+	$(PNR_GATE)/tb/Vdvl_tb_top +TEST=$(PNR_TEST) +SEED=$(PNR_SEED) +seed=$(PNR_SEED) +verilator+seed+$(PNR_SEED) \
+		+verilator+rand+reset+2 $(PNR_ARGS) > $(PNR_GATE)/test.log 2>&1 || { tail -20 $(PNR_GATE)/test.log; exit 1; }
 	@grep -q "^TEST PASSED" $(PNR_GATE)/test.log || { tail -20 $(PNR_GATE)/test.log; exit 1; }
 
 clean:
