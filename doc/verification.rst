@@ -1118,7 +1118,7 @@ OpenROAD flow for ASAP7, from ``syn/pnr/config.mk`` and
 of its whole top. ``FLOW_HOME`` must name the flow, and a missing tool, file
 or report fails the target.
 
-The whole x_small top synthesizes to 288,312 cells in the flow, and the
+The whole x_small top synthesizes to 287,797 cells in the flow, and the
 machine routes about 30,000 cells in an hour, so the layout is done unit by
 unit at the x_small sizes. ``PNR_UNITS`` lists the units laid out (all
 seven by default), and ``PNR_UNIT`` selects one (``make pnr-unit
@@ -1155,28 +1155,50 @@ either corner, and ``check_setup`` reports nothing. Each unit's figures go
 to ``report.txt`` in its run folder, with the run time and peak memory of
 the flow's steps.
 
-The gate-level checks use the flow's synthesized netlist of the whole top.
-``syn/pnr/gate_wrap.py`` renames it ``dvl_top_gate`` and puts a
-``dvl_top`` with the RTL's ports around it, so both testbenches instantiate
-it unchanged.
+The gate-level checks use the flow's synthesized netlist of the whole top
+(``make pnr-netlist``). ``syn/pnr/gate_wrap.py`` renames it ``dvl_top_gate``
+and puts a ``dvl_top`` with the RTL's ports around it, so both testbenches
+instantiate it unchanged.
 
 * ``make pnr-gate-reset`` runs ``dv/gate/dvl_gate_reset_tb.v`` in Icarus
-  Verilog with the platform's RVT cell models, whose flops start unknown.
-  Every input is held idle and known, ``rst`` is held for 8 cycles, and the
-  control outputs (every valid and ready, ``idle``, ``s_apb_pready`` and
-  ``s_apb_pslverr``) must be unknown before the first clock, known at the
-  end of reset and in each of the 32 idle cycles after it, with ``idle``
-  high. The number of unknown bits left on the data outputs is printed.
+  Verilog on the netlist with the platform's RVT cell models, whose flops
+  start unknown. Every input is held idle and known, ``rst`` is held for 8
+  cycles, and the control outputs (every valid and ready, ``idle``,
+  ``s_apb_pready`` and ``s_apb_pslverr``) must be unknown before the first
+  clock, known at the end of reset and in each of the 32 idle cycles after
+  it, with ``idle`` high. The number of unknown bits left on the data
+  outputs is printed.
 * ``make pnr-gate-test`` builds the top-level testbench under Verilator on
-  the netlist and runs ``us_store`` on seed 32 with ``+OPS=40``
-  (``PNR_TEST``, ``PNR_SEED`` and ``PNR_ARGS`` change it). The bound
-  checkers of the units name RTL signals, so only the port checker is
-  bound. Verilator cannot read the platform's flop model, so
-  ``dv/gate/dvl_gate_flops.v`` models the one flop cell that synthesis uses.
+  the flattened netlist described below and runs ``us_store`` on seed 32
+  with ``+OPS=40`` (``PNR_TEST``, ``PNR_SEED`` and ``PNR_ARGS`` change it).
+  The run gets the same seed and random initial state plusargs as the
+  regression runs, so every flop of the netlist starts from a random value.
+  The bound checkers of the units name RTL signals, so only the port
+  checker is bound. The model's C++ is compiled without optimisation
+  (``PNR_GATE_TB_FLAGS``), because the test is short.
+
+Verilator cannot read the platform's flop models, which are built on UDP
+tables, and its front end was still running after 29 minutes on the
+combinational cell models of the earlier 288,312-cell netlist.
+``make pnr-gate-flat`` therefore re-expresses the netlist for it.
+``syn/pnr/gate_flat.tcl`` reads the Liberty files the flow synthesized
+against (the flow's ``LIB_FILES``) with their cell functions, reads the
+flow's netlist, and flattens every cell into the AND, OR and NOT gates and
+the flops of its Liberty function, which Yosys writes out as plain
+assignments and clocked blocks in ``dvl_top_flat.v``. Nothing is optimised
+or remapped, so every cell and connection of the netlist is kept. A Liberty
+``ff`` group gives one flop for each of its two state variables, and the
+one that no pin of the cell reads is removed inside the cell model before
+flattening. The script fails if a cell of the netlist has no Liberty
+function, if any library cell is left after flattening, or if removing the
+unused names loses a cell of the flattened top, and it writes the cell
+counts before and after to ``flat_stat.txt``. The flop model is therefore the
+Liberty function of the cell itself, with no hand-written model.
 
 ``make pnr-sizes`` counts the generic gates and flops of every module with
-the hierarchy kept. The counts run below the flow's cells (207,876 against
-288,312 for the whole top) and decide what can be laid out here.
+the hierarchy kept. The counts run below the flow's cells (207,876 for the
+whole top before the park order table, against the flow's 287,797 cells after
+it) and decide what can be laid out here.
 
 .. list-table::
    :header-rows: 1
@@ -1226,15 +1248,83 @@ Results of the runs so far, each from ``make pnr-unit``:
      - +1,782.3, +23.4
      - 24 min, 1.7 GB
 
-The flow's synthesis of the whole top and the gate-level checks ran on the
-design before ``dvl_stb`` was split into its join and line units, which
-changed no other unit. On that synthesized x_small top (288,312 cells),
-``make pnr-gate-reset`` passes: every control output is unknown before the first clock and known
-from the end of reset on, and 342 data output bits are still unknown 32
-cycles after reset, which is allowed because their valids are low.
-``make pnr-gate-test`` has not run to the end. Its Verilator build of the
-same netlist was still in the front end after 29 minutes, at 2.7 GB, and
-was stopped, so no top-level test has run on a synthesized netlist yet.
+The gate-level checks last ran on the design after ``dvl_stb`` was split
+into its join and line units and after the park order table, with
+``PNR_CORES=2``. The flow synthesized the x_small top to 287,797 cells, 24,996
+of them flops (``DFFHQx4_ASAP7_75t_R``, the only flop cell used), in 44
+minutes with a peak of 1.7 GB (``make pnr-netlist``). The machine had a load
+average of 13 to 21 during the checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - what ran
+     - time, peak memory
+     - result
+   * - ``make pnr-gate-reset``
+     - Icarus Verilog 13.0, platform cell models, 8 reset and 32 idle cycles
+     - 2.0 min, 2.8 GB
+     - passes. Every control output is unknown before the first clock and
+       known from the end of reset on, and 342 data output bits are still
+       unknown 32 cycles after reset, which is allowed because their valids
+       are low
+   * - ``make pnr-gate-flat``, run by ``make pnr-gate-test``
+     - Yosys 0.69, 287,797 cells flattened into 616,314 gates and flops
+       (317,303 AND, 185,919 OR, 88,096 NOT, 24,996 flops)
+     - 2.7 and 3.0 min in two runs, 2.9 GB
+     - every cell has a Liberty function, and no cell is lost. Both runs
+       wrote the same netlist
+   * - ``make pnr-gate-test``
+     - Verilator 5.052 build of the flattened netlist with the testbench,
+       two compile jobs, then ``us_store``, seed 32, ``+OPS=40``
+     - build 11.6 and 14.2 min in two runs (front end 5.1 min, C++ 5.9 and
+       8.4 min), run 5.6 and 4.9 s, 3.3 GB for the whole target
+     - passes in both runs, 40 ops in 1,116 cycles with a clean scoreboard
+       and address check
+
+The RTL run of the same test and seed takes 1,004 cycles and makes one read
+and one write fewer, because its stimulus is different. The issue, lane,
+walker and memory models draw from one shared random generator in their
+own clocked blocks, whose order within a cycle the language leaves open.
+Verilator runs them as memory, lanes, walker, issue in the RTL build and as
+walker, memory, lanes, issue in the gate-level build, and the first draw
+that differs is the latency of the first walk (5 cycles in the RTL run and
+28 in the gate-level run). A seed therefore names the same stimulus only
+within one build. The gate-level run is checked by its own scoreboard, and
+no cycle-by-cycle comparison with the RTL is made.
+
+The same Verilator model, run by hand with the plusargs of the regression
+runner, also passed the other six top-level runs of ``dv/tests/regress.txt``
+for the x_small build, each with a stimulus of its own for the reason above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test, seed, plusargs
+     - cycles
+     - run time
+   * - ``us_load``, 31, ``+OPS=40``
+     - 6,855
+     - 70 s
+   * - ``random_faults_contiguous``, 75, ``+OPS=300``
+     - 12,652
+     - 111 s
+   * - ``random_faults``, 55, ``+OPS=300``
+     - 27,347
+     - 208 s
+   * - ``random_xlate``, 314, ``+OPS=300``
+     - 29,550
+     - 221 s
+   * - ``stale_xlate``, 305
+     - 7,923
+     - 87 s
+   * - ``sq_recycle``, 306
+     - 4,976
+     - 61 s
+
+The Verilator model is two-state, so unknown values are checked only by the
+Icarus reset run.
 
 Not yet covered
 ---------------

@@ -109,15 +109,15 @@ The performance rows are measured by `make test`, which fails on a missed target
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`) | every proof passes | 6 of 6 proved by k-induction | `make formal` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
-| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (288,312 cells, before `dvl_stb` was split into its join and line units) | `make pnr-gate-reset` |
-| one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | not run, because the Verilator build was still in its front end after 29 minutes | `make pnr-gate-test` |
+| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (287,797 cells) | `make pnr-gate-reset` |
+| one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40`, on the netlist flattened into its Liberty gate functions (a build of 12 to 14 minutes and a run of 5 seconds) | `make pnr-gate-test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +227.6 ps (591,355 cells, 74,076 um2 without the two RAMs) | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
 The worst setup paths of that run are the store element generator's 64-bit address adds (`u_agen.u_st_elem.u_addr.a1_q_reg` to `a2_addr_reg`, +227.6 ps). The worst path starting in the store buffer has +407.5 ps (into the segment field split), the worst starting in the load port's T2 stage (`u_tlb.l2_*`) +861.5 ps, and the worst starting in the park queue +831.4 ps. The run before the store buffer split and the park order table had +225.4 ps, from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesized to 288,312 cells in the OpenROAD flow (`make pnr-netlist`, before the store buffer split), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesizes to 287,797 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
 
@@ -125,7 +125,7 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. No top-level test has run on the synthesized netlist yet, because its Verilator build does not finish in the time a run here has.
+- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and lowered the server line-aligned stream from 98.0% to 95.8% of the port (24 more cycles in its window). The cause of the second has not been traced. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
 - `dvl_tlb.v` is 1,116 lines, beyond the house guideline of about 600 lines of logic, and `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
