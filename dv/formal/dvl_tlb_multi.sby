@@ -1,0 +1,27 @@
+[options]
+mode prove
+depth 12
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DDVL_FORMAL_IDLE_RULE -GSIG_W=4 -I. dvl_tlb_array.v dvl_tlb_park.v dvl_tlb_attr.v dvl_tlb_st.v dvl_tlb.v dvl_tlb_formal.sv --top dvl_tlb_formal
+prep -top dvl_tlb_formal
+flatten
+opt -full
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/dvl_defs.vh
+../../rtl/dvl_params.vh
+../../rtl/dvl_func.vh
+../../rtl/dvl_tlb_func.vh
+../../rtl/dvl_tlb_array.v
+../../rtl/dvl_tlb_park.v
+../../rtl/dvl_tlb_attr.v
+../../rtl/dvl_tlb_st.v
+../../rtl/dvl_tlb.v
+dvl_tlb_formal.sv
