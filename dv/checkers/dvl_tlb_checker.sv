@@ -42,6 +42,10 @@ module dvl_tlb_checker #(
     input        streq_ready,
     input [63:0] streq_vaddr,
     input [AGE_W-1:0] streq_age,
+    input [`DVL_REQ_W-1:0] streq_kind,
+    input [AGE_W-1:0] s_flush_age,
+    input        p1_valid,
+    input        p1_fault,
 
     input                   sp_valid,
     input                   sp_ready,
@@ -52,6 +56,11 @@ module dvl_tlb_checker #(
     input              s_sfence_valid,
     input              s_sfence_ready,
     input [      63:0] s_sfence_vaddr,
+    input [             3:0] csr_satp_mode,
+    input [`DVL_ASID_W-1:0] csr_asid,
+    input [             1:0] csr_priv,
+    input                    csr_sum,
+    input                    csr_mxr,
     input              s_apb_psel,
     input              s_apb_penable,
     input              s_apb_pready,
@@ -78,6 +87,22 @@ module dvl_tlb_checker #(
     input [ NPARK-1:0] park_parked,
 
     input                                   fill_valid,
+    input [`DVL_VPN_W-1:0]                  fill_vpn,
+    input                                   fill_global,
+    input [1:0]                             fill_level,
+    input                                   fill_split,
+    input                                   fence_valid,
+    input                                   fence_rs1_valid,
+    input [`DVL_VPN_W-1:0]                  fence_vpn,
+    input                                   fence_rs2_valid,
+    input [`DVL_ASID_W-1:0]                 fence_asid,
+    input                                   flush_all,
+    input [2*`DVL_VPN_W-1:0]                lookup_vpn,
+    input [2*TLB_WAYS-1:0]                  lookup_way_hit,
+    input [2*TLB_SP-1:0]                    lookup_sp_hit,
+    input [2*TLB_WAYS-1:0]                  read_way,
+    input [2*TLB_SP-1:0]                    read_sp,
+    input [TLB_SETS*TLB_WAYS*4-1:0]         slot_split,
     input [TLB_SETS*TLB_WAYS*4-1:0]         slot_valid,
     input [TLB_SETS*TLB_WAYS*TAG_W-1:0]     tag,
     input [TLB_SETS*TLB_WAYS-1:0]           global_bit,
@@ -216,6 +241,276 @@ module dvl_tlb_checker #(
 
   a_fill_no_multi: assert property (fill_valid |=> !array_multi());
 
+  // testbench inputs of the cycle, taken at the falling edge because a testbench may change them
+  // with blocking assignments at the rising edge
+  bit [3:0] mode_in;
+  bit [ASID_W-1:0] asid_in;
+  bit [1:0] priv_in;
+  bit sum_in;
+  bit mxr_in;
+  bit fence_take_in;
+  bit walk_ready_in;
+  bit answer_in;
+  bit [WALK_W-1:0] answer_id_in;
+  bit store_take_in;
+  bit [AGE_W-1:0] store_age_in;
+  bit [`DVL_REQ_W-1:0] store_kind_in;
+  bit flush_in;
+  bit [AGE_W-1:0] flush_age_in;
+  bit tk_ready_in;
+  bit sp_ready_in;
+
+  always @(negedge clk) begin
+    mode_in <= csr_satp_mode;
+    asid_in <= csr_asid;
+    priv_in <= csr_priv;
+    sum_in <= csr_sum;
+    mxr_in <= csr_mxr;
+    fence_take_in <= s_sfence_valid && s_sfence_ready;
+    walk_ready_in <= m_ptw_req_ready;
+    answer_in <= m_ptw_rsp_valid;
+    answer_id_in <= m_ptw_rsp_id;
+    store_take_in <= streq_valid && streq_ready;
+    store_age_in <= streq_age;
+    store_kind_in <= streq_kind;
+    flush_in <= s_flush_valid;
+    flush_age_in <= s_flush_age;
+    tk_ready_in <= tk_ready;
+    sp_ready_in <= sp_ready;
+  end
+
+  // translations a lookup may hit: each fill adds one, and the fences and flushes that must
+  // remove it take it out again
+  localparam SET_W = VPN_W - 2 - TAG_W;
+  localparam KEY_W = 1 + 2 + ASID_W + VPN_W;
+
+  function automatic bit [VPN_W-1:0] above_level(input bit [VPN_W-1:0] vpn, input bit [1:0] level);
+    return vpn & ~((VPN_W'(1) << (9 * level)) - 1);
+  endfunction
+
+  function automatic bit [KEY_W-1:0] xlate_key(input bit global_entry, input bit [1:0] level,
+                                               input bit [ASID_W-1:0] asid_value, input bit [VPN_W-1:0] vpn);
+    return {global_entry, level, global_entry ? ASID_W'(0) : asid_value, above_level(vpn, level)};
+  endfunction
+
+  bit held[bit [KEY_W-1:0]];
+  wire fill_small = (fill_level == 2'd0) || fill_split;
+
+  function automatic bit held_at(input bit [1:0] level, input bit [VPN_W-1:0] vpn, input bit [ASID_W-1:0] asid_value);
+    return held.exists(xlate_key(1'b1, level, '0, vpn)) || held.exists(xlate_key(1'b0, level, asid_value, vpn));
+  endfunction
+
+  bit [1:0] small_held_q;
+  bit [1:0] super_held_q;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held.delete();
+      small_held_q <= '0;
+      super_held_q <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        small_held_q[port] <= held_at(2'd0, lookup_vpn[port*VPN_W+:VPN_W], asid_in);
+        super_held_q[port] <= held_at(2'd1, lookup_vpn[port*VPN_W+:VPN_W], asid_in)
+            || held_at(2'd2, lookup_vpn[port*VPN_W+:VPN_W], asid_in)
+            || held_at(2'd3, lookup_vpn[port*VPN_W+:VPN_W], asid_in);
+      end
+      if (fence_valid) begin
+        bit [KEY_W-1:0] gone[$];
+        bit global_entry;
+        bit [1:0] level;
+        bit [ASID_W-1:0] asid_value;
+        bit [VPN_W-1:0] vpn;
+        gone.delete();
+        foreach (held[key]) begin
+          global_entry = key[KEY_W-1];
+          level = key[KEY_W-2-:2];
+          asid_value = key[VPN_W+:ASID_W];
+          vpn = key[0+:VPN_W];
+          if ((global_entry ? !fence_rs2_valid : (!fence_rs2_valid || asid_value == fence_asid))
+              && (!fence_rs1_valid || above_level(fence_vpn, level) == vpn))
+            gone.push_back(key);
+        end
+        foreach (gone[i]) held.delete(gone[i]);
+      end
+      if (flush_all) held.delete();
+      if (fill_valid) held[xlate_key(fill_global, fill_small ? 2'd0 : fill_level, asid_in, fill_vpn)] = 1'b1;
+    end
+  end
+
+  // a lookup hits only a translation that no fence or flush has removed since its fill
+  for (genvar port = 0; port < 2; port++) begin : g_lookup
+    a_small_hit_held: assert property (lookup_way_hit[port*TLB_WAYS+:TLB_WAYS] != '0 |=> small_held_q[port]);
+    a_super_hit_held: assert property (lookup_sp_hit[port*TLB_SP+:TLB_SP] != '0 |=> super_held_q[port]);
+  end
+
+  // after a fence no entry it matches is valid, and a global entry outlives a fence by asid
+  function automatic bit fence_leaves(input bit rs1, input bit [VPN_W-1:0] vpn, input bit rs2,
+                                      input bit [ASID_W-1:0] asid_value);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      bit asid_match = !rs2 || (!global_bit[entry] && asid[entry*ASID_W+:ASID_W] == asid_value);
+      for (int page = 0; page < 4; page++) begin
+        bit page_match = (entry / TLB_WAYS == int'(vpn[SET_W+1:2])) && (tag[entry*TAG_W+:TAG_W] == vpn[VPN_W-1:SET_W+2])
+            && (page == int'(vpn[1:0]));
+        if (slot_valid[entry*4+page] && asid_match && (!rs1 || slot_split[entry*4+page] || page_match)) return 1'b1;
+      end
+    end
+    for (int entry = 0; entry < TLB_SP; entry++) begin
+      if (sp_valid_bits[entry] && (!rs2 || (!sp_global[entry] && sp_asid[entry*ASID_W+:ASID_W] == asid_value))
+          && (!rs1 || covers(sp_vpn[entry*VPN_W+:VPN_W], vpn, sp_level[entry*2+:2])))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  bit [ENTRIES*4-1:0] global_slots;
+  bit [TLB_SP-1:0] global_supers;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) global_slots[entry*4+:4] = slot_valid[entry*4+:4] & {4{global_bit[entry]}};
+    global_supers = sp_valid_bits & sp_global;
+  end
+
+  a_fence_removes: assert property (fence_valid |=> !fence_leaves($past(fence_rs1_valid), $past(fence_vpn),
+      $past(fence_rs2_valid), $past(fence_asid)));
+  a_fence_keeps_global: assert property (fence_valid && fence_rs2_valid && !flush_all |=>
+      ($past(global_slots) & ~global_slots) == '0 && ($past(global_supers) & ~global_supers) == '0);
+  a_flush_empties: assert property (flush_all |=> slot_valid == '0 && sp_valid_bits == '0);
+  a_fence_fill_apart: assert property (!(fence_valid && fill_valid));
+
+  // walks: a fill installs the answer of last cycle, of a walk that no fence and no change of the
+  // translation controls met while it was outstanding
+  bit [NWALK-1:0] walk_out;
+  bit [NWALK-1:0] walk_old;
+  bit [NWALK*VPN_W-1:0] walk_page;
+  bit answer_valid;
+  bit answer_old;
+  bit [VPN_W-1:0] answer_vpn;
+  bit [3:0] last_mode;
+  bit [ASID_W-1:0] last_asid;
+  bit [1:0] last_priv;
+  bit last_sum;
+  bit last_mxr;
+
+  wire control_change = (csr_satp_mode != last_mode) || (csr_asid != last_asid) || (csr_priv != last_priv)
+      || (csr_sum != last_sum) || (csr_mxr != last_mxr);
+  wire discard_event = (s_sfence_valid && s_sfence_ready) || control_change;
+  wire discard_in = fence_take_in || (mode_in != last_mode) || (asid_in != last_asid) || (priv_in != last_priv)
+      || (sum_in != last_sum) || (mxr_in != last_mxr);
+
+  always @(posedge clk) begin
+    last_mode <= mode_in;
+    last_asid <= asid_in;
+    last_priv <= priv_in;
+    last_sum  <= sum_in;
+    last_mxr  <= mxr_in;
+    if (rst) begin
+      walk_out <= '0;
+      answer_valid <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < NWALK; slot++) if (discard_in && walk_out[slot]) walk_old[slot] <= 1'b1;
+      if (m_ptw_req_valid && walk_ready_in) begin
+        walk_out[m_ptw_req_id] <= 1'b1;
+        walk_old[m_ptw_req_id] <= discard_in;
+        walk_page[m_ptw_req_id*VPN_W+:VPN_W] <= m_ptw_req_vpn;
+      end
+      answer_valid <= answer_in;
+      if (answer_in) begin
+        walk_out[answer_id_in] <= 1'b0;
+        answer_old <= walk_old[answer_id_in] || discard_in;
+        answer_vpn <= walk_page[answer_id_in*VPN_W+:VPN_W];
+      end
+    end
+  end
+
+  a_walk_single: assert property (m_ptw_req_valid |-> !walk_out[m_ptw_req_id]);
+  a_fill_answered: assert property (fill_valid |-> answer_valid && fill_vpn == answer_vpn);
+  a_fill_fresh: assert property (fill_valid |-> !answer_old && !discard_event);
+
+  // multiple hits: a translated result comes from a lookup that matched one entry, and a page
+  // that two resident translations match is flushed before it is walked again
+  localparam SEL_W = TLB_WAYS + TLB_SP;
+
+  function automatic bit one_hot(input bit [SEL_W-1:0] select);
+    return select != '0 && (select & (select - 1'b1)) == '0;
+  endfunction
+
+  function automatic bit [SEL_W-1:0] resident(input bit [VPN_W-1:0] vpn, input bit [ASID_W-1:0] asid_value);
+    bit [SEL_W-1:0] found = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (entry / TLB_WAYS == int'(vpn[SET_W+1:2]) && slot_valid[entry*4+int'(vpn[1:0])]
+          && tag[entry*TAG_W+:TAG_W] == vpn[VPN_W-1:SET_W+2]
+          && (global_bit[entry] || asid[entry*ASID_W+:ASID_W] == asid_value))
+        found[entry%TLB_WAYS] = 1'b1;
+    end
+    for (int entry = 0; entry < TLB_SP; entry++) begin
+      if (sp_valid_bits[entry] && covers(sp_vpn[entry*VPN_W+:VPN_W], vpn, sp_level[entry*2+:2])
+          && (sp_global[entry] || sp_asid[entry*ASID_W+:ASID_W] == asid_value))
+        found[TLB_WAYS+entry] = 1'b1;
+    end
+    return found;
+  endfunction
+
+  wire bare_mode = (csr_satp_mode == `DVL_SATP_BARE) || (csr_priv == `DVL_PRIV_M);
+  bit tk_held;
+  bit sp_held;
+  bit walk_held;
+  bit [SEL_W-1:0] load_select;
+  bit [SEL_W-1:0] store_select;
+
+  always @(posedge clk) begin
+    tk_held <= !rst && tk_valid && !tk_ready_in;
+    sp_held <= !rst && sp_valid && !sp_ready_in;
+    walk_held <= !rst && m_ptw_req_valid && !walk_ready_in;
+    load_select <= {read_sp[0+:TLB_SP], read_way[0+:TLB_WAYS]};
+    store_select <= {read_sp[TLB_SP+:TLB_SP], read_way[TLB_WAYS+:TLB_WAYS]};
+  end
+
+  wire tk_new = tk_valid && !tk_held;
+  wire sp_new = sp_valid && !sp_held;
+  wire store_out = p1_valid || sp_new;
+
+  // store requests from acceptance to their result, in order, so that a pass-1 result can be
+  // told from an end marker
+  typedef struct packed {
+    bit [AGE_W-1:0] age;
+    bit [`DVL_REQ_W-1:0] kind;
+  } store_req_t;
+
+  store_req_t store_reqs[$];
+  bit store_head_valid;
+  bit store_head_line;
+
+  function automatic bit age_younger(input bit [AGE_W-1:0] a, input bit [AGE_W-1:0] b);
+    bit [AGE_W-1:0] diff = a - b;
+    return a != b && !diff[AGE_W-1];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      store_reqs.delete();
+    end else begin
+      if (store_out && store_reqs.size() > 0) void'(store_reqs.pop_front());
+      if (flush_in) begin
+        store_req_t kept[$];
+        kept.delete();
+        foreach (store_reqs[i]) if (!age_younger(store_reqs[i].age, flush_age_in)) kept.push_back(store_reqs[i]);
+        store_reqs = kept;
+      end
+      if (store_take_in && !(flush_in && age_younger(store_age_in, flush_age_in)))
+        store_reqs.push_back('{age: store_age_in, kind: store_kind_in});
+    end
+    store_head_valid <= !rst && store_reqs.size() > 0;
+    store_head_line <= !rst && store_reqs.size() > 0 && store_reqs[0].kind == `DVL_REQ_LINE;
+  end
+
+  a_store_owned: assert property (store_out |-> store_head_valid);
+  a_load_single: assert property (tk_new && tk_fill == `DVL_FILL_LIVE && !bare_mode |-> one_hot(load_select));
+  a_store_single: assert property (sp_new && sp_fill == `DVL_FILL_LIVE && !bare_mode |-> one_hot(store_select));
+  a_pass1_single: assert property (p1_valid && !p1_fault && store_head_line && !bare_mode |-> one_hot(store_select));
+  a_walk_after_flush: assert property (m_ptw_req_valid && !walk_held |->
+      $countones(resident(m_ptw_req_vpn, csr_asid)) < 2);
+
 endmodule
 
 bind dvl_tlb dvl_tlb_checker #(
@@ -257,6 +552,10 @@ bind dvl_tlb dvl_tlb_checker #(
     .streq_ready(streq_ready),
     .streq_vaddr(streq_vaddr),
     .streq_age(streq_age),
+    .streq_kind(streq_kind),
+    .s_flush_age(s_flush_age),
+    .p1_valid(p1_valid),
+    .p1_fault(p1_fault),
     .sp_valid(sp_valid),
     .sp_ready(sp_ready),
     .sp_age(sp_age),
@@ -265,6 +564,11 @@ bind dvl_tlb dvl_tlb_checker #(
     .s_sfence_valid(s_sfence_valid),
     .s_sfence_ready(s_sfence_ready),
     .s_sfence_vaddr(s_sfence_vaddr),
+    .csr_satp_mode(csr_satp_mode),
+    .csr_asid(csr_asid),
+    .csr_priv(csr_priv),
+    .csr_sum(csr_sum),
+    .csr_mxr(csr_mxr),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pready(s_apb_pready),
@@ -286,7 +590,23 @@ bind dvl_tlb dvl_tlb_checker #(
     .park_valid(ld_park),
     .park_index(l2_entry_reg),
     .park_parked(u_park.parked_reg),
-    .fill_valid(f1_ok),
+    .fill_valid(u_array.fill_valid),
+    .fill_vpn(u_array.fill_vpn),
+    .fill_global(u_array.fill_global),
+    .fill_level(u_array.fill_level),
+    .fill_split(u_array.fill_split),
+    .fence_valid(u_array.sfence_valid),
+    .fence_rs1_valid(u_array.sfence_rs1_valid),
+    .fence_vpn(u_array.sfence_vpn),
+    .fence_rs2_valid(u_array.sfence_rs2_valid),
+    .fence_asid(u_array.sfence_asid),
+    .flush_all(u_array.flush_all),
+    .lookup_vpn(u_array.lookup_vpn),
+    .lookup_way_hit(u_array.lookup_way_hit),
+    .lookup_sp_hit(u_array.lookup_sp_hit),
+    .read_way(u_array.read_way),
+    .read_sp(u_array.read_sp),
+    .slot_split(u_array.slot_split_reg),
     .slot_valid(u_array.slot_valid_reg),
     .tag(u_array.tag_reg),
     .global_bit(u_array.global_reg),
