@@ -16,6 +16,7 @@ TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 4
+FORMAL_FAULT_TIMEOUT ?= 1800
 COVERAGE_TIMEOUT ?= 300
 
 # compile jobs of one testbench build; the runners build several at once
@@ -116,10 +117,14 @@ mutant-proofs:
 	$(PYTHON) scripts/mutants.py prove --table dv/mutants/mutants.tsv --build $(BUILD)/mutant-proofs --jobs $(JOBS)
 
 # proofs of dv/formal at small sizes
-.PHONY: formal
+.PHONY: formal formal-faults
 
 formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
+# the one-line faults of dv/formal/faults.tsv, each on a copy of rtl/, outside CI
+formal-faults:
+	$(PYTHON) dv/formal/faults.py --build $(BUILD)/formal-faults --jobs $(FORMAL_JOBS) --timeout $(FORMAL_FAULT_TIMEOUT)
 
 .PHONY: coverage
 
