@@ -827,12 +827,16 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, prints one
 PASS or FAIL line per proof with its mode and depth, and fails if a proof fails
-or does not finish within its time limit. Each harness instantiates one module
+or does not finish within its time limit. The ten proofs took 1 minute 54
+seconds with ``FORMAL_JOBS=2`` on a shared machine. Each harness instantiates one module
 at small sizes, drives its inputs freely under assumptions that encode the
 neighbours' rules of :doc:`interface` and :doc:`microarchitecture`, and states
 its properties as immediate assertions, because the Yosys flow takes no
 sequences. The invariants that k-induction needs to close a proof are asserted
-as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla.
+as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla, except
+for ``dvl_tlb_fill`` and ``dvl_tlb_multi``, which ``abc pdr`` proves. PDR finds
+its own invariants, so these two harnesses read only the ports of ``dvl_tlb``
+and of its array instance, and the array registers.
 
 .. list-table::
    :header-rows: 1
@@ -862,6 +866,20 @@ as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla.
      - ``dvl_opq``, LQ_DEPTH = SQ_DEPTH = 2, AGE_W = 4, SIG_W = 4,
        VLEN = 128
      - proved, k-induction depth 6
+   * - ``dvl_tlb_array``
+     - ``dvl_tlb_array``, TLB_SETS = TLB_WAYS = TLB_SP = 2, PA_W = 40
+     - proved, k-induction depth 4
+   * - ``dvl_tlb_fill``
+     - ``dvl_tlb`` with its array, store port, park queue and attribute
+       table at the x_small sizes, AGE_W = 4, SIG_W = 4, translation controls
+       free in every cycle
+     - proved, abc pdr
+   * - ``dvl_tlb_multi``
+     - the same, translation controls changing only while ``idle`` is high
+     - proved, abc pdr
+   * - ``dvl_tlb_walk``
+     - the same as ``dvl_tlb_multi``
+     - proved, k-induction depth 4
 
 Each property also runs in every simulation as concurrent SVA in the bound
 checker named in the table. The skid buffer checker ``dvl_skid_checker`` is
@@ -963,6 +981,48 @@ kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
      - ``dvl_opq``
      - ordering
      - ``dvl_opq_checker``: ``a_start_after_pass1``
+   * - a lookup hits a translation only if it was filled after the last
+       fence or flush that had to remove it, and after a fence no entry it
+       names is valid (by address the 4 KB entries of the page, every
+       superpage that holds the address and every 4 KB entry split from a
+       superpage, by ASID the non-global entries of the ASID, by both the
+       entries that both select, and everything for a global fence)
+     - ``dvl_tlb_array``
+     - invalidation
+     - ``dvl_tlb_checker``: ``a_small_hit_held``, ``a_super_hit_held``,
+       ``a_fence_removes``
+   * - a global entry stays valid through a fence with rs2 valid, and a
+       flush leaves no entry valid
+     - ``dvl_tlb_array``
+     - invalidation
+     - ``dvl_tlb_checker``: ``a_fence_keeps_global``, ``a_flush_empties``
+   * - a fill installs the answer taken in the previous cycle, for the page
+       of its walk, never the answer of a walk that was outstanding when a
+       fence was accepted or a translation control changed, and never in the
+       cycle of a fence
+     - ``dvl_tlb_fill`` (fences, mode and ASID), ``dvl_tlb_multi`` (fences
+       and all five controls)
+     - invalidation
+     - ``dvl_tlb_checker``: ``a_fill_answered``, ``a_fill_fresh``,
+       ``a_fence_fill_apart``
+   * - a walk request names a slot with no walk outstanding and holds until
+       the walker takes it
+     - ``dvl_tlb_fill``, ``dvl_tlb_multi``
+     - ownership
+     - ``dvl_tlb_checker``: ``a_walk_single``, ``a_ptw_hold``
+   * - in a translated mode, a LIVE load line, a LIVE store line and a
+       pass-1 result without fault of a line request come only from a T2
+       read of exactly one entry
+     - ``dvl_tlb_multi``
+     - invalidation
+     - ``dvl_tlb_checker``: ``a_load_single``, ``a_store_single``,
+       ``a_pass1_single``, ``a_store_owned``
+   * - no walk starts for a page that two resident translations match, so a
+       lookup that matched two entries flushes the arrays before its page is
+       walked again
+     - ``dvl_tlb_walk``
+     - invalidation
+     - ``dvl_tlb_checker``: ``a_walk_after_flush``
 
 Every harness resets the module in its first cycle and leaves reset free after
 that. The AXI harness assumes that the privilege input changes only while
@@ -983,8 +1043,106 @@ ages no older than the last commit, and after a flush dispatch may go on from
 the next age. Pass-1 results name a store whose pass 1 is running, and a store
 completes only as the oldest store after its pass 2 has started.
 
+The TLB harnesses leave every input of ``dvl_tlb`` free, so requests, flushes,
+commits, cancellations, fences and attribute table writes come in any order and
+combination, including ones the neighbours never send. The walker answers each
+request once, one or more cycles after it, with a slot number below NWALK. In
+``dvl_tlb_multi`` and ``dvl_tlb_walk`` the translation controls change only while
+``idle`` is high and no request is offered (see :doc:`interface`, Translation
+control). The array harness applies no fill in a fence cycle, which
+``dvl_tlb_fill`` proves of ``dvl_tlb``. It follows one page and one ASID, both
+free constants, and records by level and G bit which translations of that page
+may still be held. The pass-1 check tells a line request from an end marker by
+following the store requests in order from acceptance to result, because a
+pass-1 result carries no request kind.
+
+``dvl_tlb_walk`` reads the T2 registers of the load pipeline and of the store
+port (``l2_*`` and ``u_st.s2_*`` in ``dvl_tlb``) for its strengthening
+invariants. A change to those stages must update the harness.
+
+A change of ``csr_priv``, ``csr_sum`` or ``csr_mxr`` does not discard a walk
+outstanding at the change, so ``dvl_tlb_fill``, whose controls change in any
+cycle, counts only the mode and the ASID. This is safe, because the permission
+bits are checked against the current controls at every lookup, and the
+interface allows these changes only while ``idle`` is high, when no walk is
+outstanding. ``dvl_tlb_multi`` counts all five controls under that rule. A
+multiple hit on a permission, no-store or PA_W fault is not checked apart, since
+the lookup takes the miss path before it reaches those checks.
+
 Each proof was shown to fail, with a counterexample trace, on one-line faults
-applied to a copy of its module.
+applied to a copy of its module. The faults of the TLB proofs are the rows of
+``dv/formal/faults.tsv``. ``make formal-faults`` (outside CI) applies each row
+to a copy of ``rtl/`` in ``build/formal-faults`` and runs its proof. A row
+counts as caught only when the proof gives a counterexample from reset. Where
+the k-induction step fails first, the same harness must then fail a bounded
+check of depth 16 from reset. All 14 rows are caught. Rows 13 and 14 need the
+bounded check, whose counterexamples reach step 15, and take about ten minutes
+each, so a run with ``FORMAL_JOBS=2`` takes about half an hour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - proof
+     - failing properties
+   * - 1
+     - an ASID fence also removes global 4 KB entries
+     - ``dvl_tlb_array``
+     - ``small_global_kept``
+   * - 2
+     - a fence by address compares the wrong set
+     - ``dvl_tlb_array``
+     - ``small_fenced``
+   * - 3
+     - an ASID fence also removes global superpages
+     - ``dvl_tlb_array``
+     - ``super_global_kept``
+   * - 4
+     - a flush clears the superpages only in a 4 KB fill cycle
+     - ``dvl_tlb_array``
+     - ``super_flushed``
+   * - 5
+     - fences leave the 4 KB entries valid
+     - ``dvl_tlb_array``
+     - ``small_fenced``
+   * - 6
+     - a mode or ASID change does not mark the walks outstanding
+     - ``dvl_tlb_fill``
+     - ``fill_not_discarded``
+   * - 7
+     - a mode or ASID change does not discard the answer in F1
+     - ``dvl_tlb_fill``
+     - ``fill_not_discarded``
+   * - 8
+     - a fence in the cycle of an answer does not mark it
+     - ``dvl_tlb_fill``
+     - ``fill_not_discarded``
+   * - 9
+     - a fence is accepted while F1 holds an answer
+     - ``dvl_tlb_fill``
+     - ``fence_fill_apart``, ``fill_not_discarded``
+   * - 10
+     - a fence does not mark the walks outstanding
+     - ``dvl_tlb_fill``
+     - ``fill_not_discarded``
+   * - 11
+     - a load lookup with a multiple hit counts as a hit
+     - ``dvl_tlb_multi``
+     - ``load_single``
+   * - 12
+     - a store lookup with a multiple hit counts as a hit
+     - ``dvl_tlb_multi``
+     - ``pass1_single``
+   * - 13
+     - a load lookup with a multiple hit walks without a flush
+     - ``dvl_tlb_walk``
+     - ``walk_after_flush``
+   * - 14
+     - a store lookup with a multiple hit and no walk to join walks without
+       a flush
+     - ``dvl_tlb_walk``
+     - ``walk_after_flush``
 
 The head proof takes an arrived beat as final, which the sequencer proof shows
 for non-idempotent slots. That proof needs the generator's beat order: a bounded
