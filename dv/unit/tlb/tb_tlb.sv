@@ -72,12 +72,15 @@ module tb_tlb #(
   logic [COUNT_W-1:0] streq_count = 0;
   logic [1:0] streq_eew = 0;
   logic streq_emap = 0;
+  logic [VL_W-1:0] streq_seg = 0;
+  logic [2:0] streq_field = 0;
   logic p1_valid;
   logic [SQ_W-1:0] p1_sq;
   logic p1_last;
   logic p1_fault;
   logic [`DVL_CAUSE_W-1:0] p1_cause;
   logic [VL_W-1:0] p1_elem;
+  logic [VL_W-1:0] p1_seg;
   logic [63:0] p1_tval;
   logic [63:0] p1_va_lo;
   logic [63:0] p1_va_hi;
@@ -96,6 +99,8 @@ module tb_tlb #(
   logic [COUNT_W-1:0] sp_count;
   logic [1:0] sp_eew;
   logic sp_emap;
+  logic [VL_W-1:0] sp_seg;
+  logic [2:0] sp_field;
   logic [63:0] sp_vaddr;
   logic s_sfence_valid = 0;
   logic s_sfence_ready;
@@ -586,6 +591,8 @@ module tb_tlb #(
             streq_ofs <= 6'(st_cur.va);
             streq_map <= {32'(st_cur.elem), 32'(st_cur.va)};
             streq_count <= COUNT_W'(st_cur.elem);
+            streq_seg <= VL_W'(st_cur.elem / 2);
+            streq_field <= 3'(st_cur.elem % 2);
           end else begin
             streq_valid <= 0;
           end
@@ -610,7 +617,7 @@ module tb_tlb #(
             x.fault = 0;
           end
           if (p1_elem != VL_W'(t.elem) || p1_tval != t.va || p1_va_lo != t.va || p1_va_hi != t.vend
-              || p1_last != t.last || p1_sq != SQ_W'(t.sq))
+              || p1_last != t.last || p1_sq != SQ_W'(t.sq) || p1_seg != VL_W'(t.elem / 2))
             fail($sformatf("p1 payload for elem %0d", t.elem));
           if (p1_fault != x.fault || (x.fault && p1_cause != x.cause))
             fail($sformatf("p1 va %h: fault %0d cause %0d, expected %0d %0d", t.va, p1_fault, p1_cause, x.fault, x.cause));
@@ -638,7 +645,7 @@ module tb_tlb #(
             x.cause = `DVL_CAUSE_ST_MISALIGN;
           end
           if (sp_age != t.age || sp_vaddr != t.va || sp_elem != VL_W'(t.elem) || sp_last != t.last
-              || sp_map != {32'(t.elem), 32'(t.va)})
+              || sp_map != {32'(t.elem), 32'(t.va)} || sp_seg != VL_W'(t.elem / 2) || sp_field != 3'(t.elem % 2))
             fail($sformatf("sp payload for elem %0d", t.elem));
           if (t.kind == `DVL_REQ_END) begin
             if (sp_fill != `DVL_FILL_END) fail($sformatf("sp end: fill %0d", sp_fill));
