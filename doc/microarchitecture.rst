@@ -365,6 +365,11 @@ cycle in the server build and 0.24 in the edge build.
 Translation misses
 ------------------
 
+The TLB has a load port and a store port, each with a lookup stage T1 and a
+read stage T2, over shared arrays and walk slots. The load port and its park
+queue are placed in ``dvl_tlb_ld``, the store port in ``dvl_tlb_st``, and the
+walk slots with the fill stage F1 in ``dvl_tlb_walk``.
+
 Every load request takes a park queue entry when it enters T1 and gives
 it back when T2 lets it go. A request that misses in T2 keeps its entry
 and parks in one of three ways:

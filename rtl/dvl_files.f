@@ -10,6 +10,8 @@ dvl_agen_runs.v
 dvl_agen_elem_addr.v
 dvl_agen_elem.v
 dvl_agen.v
+dvl_tlb_walk.v
+dvl_tlb_ld.v
 dvl_tlb_st.v
 dvl_tlb.v
 dvl_trk.v

@@ -401,8 +401,8 @@ module tb_tlb #(
       if (tk_valid && tk_ready) $display("%0d tk slot %0d fill %0d cause %0d line %h", cycle, tk_slot, tk_fill, tk_cause, tk_line);
       if (m_ptw_req_valid && m_ptw_req_ready) $display("%0d walk req id %0d vpn %h", cycle, m_ptw_req_id, m_ptw_req_vpn);
       if (m_ptw_rsp_valid) $display("%0d walk rsp id %0d status %0d pte %h level %0d", cycle, m_ptw_rsp_id, m_ptw_rsp_status, m_ptw_rsp_pte, m_ptw_rsp_level);
-      if (dut.ld_park) $display("%0d park entry %0d walk %0d id %0d noslot %0d sig %b ready %0d", cycle, dut.l2_entry_reg, dut.ld_park_walk, dut.ld_park_walk_id, dut.ld_park_noslot, dut.ld_park_sig, dut.ld_park_ready);
-      if (dut.take_release) $display("%0d release entry %0d fault %0d", cycle, dut.release_index, dut.release_fault);
+      if (dut.u_ld.ld_park) $display("%0d park entry %0d walk %0d id %0d noslot %0d sig %b ready %0d", cycle, dut.u_ld.l2_entry_reg, dut.u_ld.ld_park_walk, dut.u_ld.ld_park_walk_id, dut.u_ld.ld_park_noslot, dut.u_ld.ld_park_sig, dut.u_ld.ld_park_ready);
+      if (dut.u_ld.take_release) $display("%0d release entry %0d fault %0d", cycle, dut.u_ld.release_index, dut.u_ld.release_fault);
     end
     cycle <= cycle + 1;
     if (!rst && dut.ld_flush_all) multi_flushes++;
