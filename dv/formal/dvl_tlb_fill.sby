@@ -6,7 +6,7 @@ depth 12
 abc pdr
 
 [script]
-read_slang -GSIG_W=4 -I. dvl_tlb_array.v dvl_tlb_park.v dvl_tlb_attr.v dvl_tlb_st.v dvl_tlb.v dvl_tlb_formal.sv --top dvl_tlb_formal
+read_slang -GSIG_W=4 -I. dvl_tlb_array.v dvl_tlb_park.v dvl_tlb_attr.v dvl_tlb_st.v dvl_tlb_walk.v dvl_tlb_ld.v dvl_tlb.v dvl_tlb_formal.sv --top dvl_tlb_formal
 prep -top dvl_tlb_formal
 flatten
 opt -full
@@ -23,5 +23,7 @@ setundef -anyseq
 ../../rtl/dvl_tlb_park.v
 ../../rtl/dvl_tlb_attr.v
 ../../rtl/dvl_tlb_st.v
+../../rtl/dvl_tlb_walk.v
+../../rtl/dvl_tlb_ld.v
 ../../rtl/dvl_tlb.v
 dvl_tlb_formal.sv

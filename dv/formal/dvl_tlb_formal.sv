@@ -52,6 +52,8 @@ module dvl_tlb_formal #(
     input [               63:0] streq_vaddr,
     input [               63:0] streq_vend,
     input [           VL_W-1:0] streq_elem,
+    input [           VL_W-1:0] streq_seg,
+    input [                2:0] streq_field,
     input [                5:0] streq_ofs,
     input [               63:0] streq_map,
     input [                6:0] streq_count,
@@ -103,6 +105,7 @@ module dvl_tlb_formal #(
   wire                    p1_fault;
   wire [`DVL_CAUSE_W-1:0] p1_cause;
   wire [        VL_W-1:0] p1_elem;
+  wire [        VL_W-1:0] p1_seg;
   wire [            63:0] p1_tval;
   wire [            63:0] p1_va_lo;
   wire [            63:0] p1_va_hi;
@@ -115,6 +118,8 @@ module dvl_tlb_formal #(
   wire                    sp_ni;
   wire                    sp_last;
   wire [        VL_W-1:0] sp_elem;
+  wire [        VL_W-1:0] sp_seg;
+  wire [             2:0] sp_field;
   wire [             5:0] sp_ofs;
   wire [            63:0] sp_map;
   wire [             6:0] sp_count;
@@ -189,6 +194,8 @@ module dvl_tlb_formal #(
       .streq_vaddr(streq_vaddr),
       .streq_vend(streq_vend),
       .streq_elem(streq_elem),
+      .streq_seg(streq_seg),
+      .streq_field(streq_field),
       .streq_ofs(streq_ofs),
       .streq_map(streq_map),
       .streq_count(streq_count),
@@ -200,6 +207,7 @@ module dvl_tlb_formal #(
       .p1_fault(p1_fault),
       .p1_cause(p1_cause),
       .p1_elem(p1_elem),
+      .p1_seg(p1_seg),
       .p1_tval(p1_tval),
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
@@ -213,6 +221,8 @@ module dvl_tlb_formal #(
       .sp_ni(sp_ni),
       .sp_last(sp_last),
       .sp_elem(sp_elem),
+      .sp_seg(sp_seg),
+      .sp_field(sp_field),
       .sp_ofs(sp_ofs),
       .sp_map(sp_map),
       .sp_count(sp_count),
@@ -432,8 +442,8 @@ module dvl_tlb_formal #(
 
 `ifdef DVL_FORMAL_WALK_FLUSH
   wire [SEL_W-1:0] walk_matches = resident(m_ptw_req_vpn);
-  wire [SEL_W-1:0] load_matches = resident(dut.l2_vaddr_reg[47:12]);
-  wire [SEL_W-1:0] store_matches = resident(dut.u_st.s2_vaddr_reg[47:12]);
+  wire [SEL_W-1:0] load_matches = resident(dut.u_ld.l2_vpn);
+  wire [SEL_W-1:0] store_matches = resident(dut.u_st.s2_vpn);
 
   always @(posedge clk) begin
     if (check) begin
@@ -442,26 +452,25 @@ module dvl_tlb_formal #(
 
       // strengthening: the t2 hit flags follow the hit vectors, and a t2 lookup that no array
       // write has raced still matches the arrays
-      if (dut.l2_valid_reg) begin
+      if (dut.u_ld.l2_valid) begin
         load_lookup_flags :
-        assert (dut.l2_hit_reg == one_hot(
-            {dut.l2_sp_reg, dut.l2_way_reg}
-        ) && dut.l2_multi_reg == two_or_more(
-            {dut.l2_sp_reg, dut.l2_way_reg}
+        assert (dut.u_ld.l2_hit_reg == one_hot(
+            {dut.u_ld.l2_sp, dut.u_ld.l2_way}
+        ) && dut.u_ld.l2_multi_reg == two_or_more(
+            {dut.u_ld.l2_sp, dut.u_ld.l2_way}
         ));
-        if (!dut.l2_stale_reg)
-          load_lookup_current : assert ({dut.l2_sp_reg, dut.l2_way_reg} == load_matches);
+        if (!dut.u_ld.l2_stale_reg)
+          load_lookup_current : assert ({dut.u_ld.l2_sp, dut.u_ld.l2_way} == load_matches);
       end
-      if (dut.u_st.s2_valid_reg) begin
+      if (dut.u_st.s2_valid) begin
         store_lookup_flags :
         assert (dut.u_st.s2_hit_reg == one_hot(
-            {dut.u_st.s2_sp_reg, dut.u_st.s2_way_reg}
+            {dut.u_st.s2_sp, dut.u_st.s2_way}
         ) && dut.u_st.s2_multi_reg == two_or_more(
-            {dut.u_st.s2_sp_reg, dut.u_st.s2_way_reg}
+            {dut.u_st.s2_sp, dut.u_st.s2_way}
         ));
         if (!dut.u_st.s2_stale_reg)
-          store_lookup_current :
-          assert ({dut.u_st.s2_sp_reg, dut.u_st.s2_way_reg} == store_matches);
+          store_lookup_current : assert ({dut.u_st.s2_sp, dut.u_st.s2_way} == store_matches);
       end
     end
   end
