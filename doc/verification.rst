@@ -870,14 +870,14 @@ and of its array instance, and the array registers.
      - ``dvl_tlb_array``, TLB_SETS = TLB_WAYS = TLB_SP = 2, PA_W = 40
      - proved, k-induction depth 4
    * - ``dvl_tlb_fill``
-     - ``dvl_tlb`` with its array, store port, park queue and attribute
-       table at the x_small sizes, AGE_W = 4, SIG_W = 4, translation controls
-       free in every cycle
+     - ``dvl_tlb`` with its walk slots, load port, park queue, store port,
+       array and attribute table at the x_small sizes, AGE_W = 4, SIG_W = 4,
+       translation controls free in every cycle
      - proved, abc pdr
    * - ``dvl_tlb_multi``
      - the same, translation controls changing only while ``idle`` is high
      - proved, abc pdr
-   * - ``dvl_tlb_walk``
+   * - ``dvl_tlb_flush``
      - the same as ``dvl_tlb_multi``
      - proved, k-induction depth 4
 
@@ -1020,7 +1020,7 @@ kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
    * - no walk starts for a page that two resident translations match, so a
        lookup that matched two entries flushes the arrays before its page is
        walked again
-     - ``dvl_tlb_walk``
+     - ``dvl_tlb_flush``
      - invalidation
      - ``dvl_tlb_checker``: ``a_walk_after_flush``
 
@@ -1047,7 +1047,7 @@ The TLB harnesses leave every input of ``dvl_tlb`` free, so requests, flushes,
 commits, cancellations, fences and attribute table writes come in any order and
 combination, including ones the neighbours never send. The walker answers each
 request once, one or more cycles after it, with a slot number below NWALK. In
-``dvl_tlb_multi`` and ``dvl_tlb_walk`` the translation controls change only while
+``dvl_tlb_multi`` and ``dvl_tlb_flush`` the translation controls change only while
 ``idle`` is high and no request is offered (see :doc:`interface`, Translation
 control). The array harness applies no fill in a fence cycle, which
 ``dvl_tlb_fill`` proves of ``dvl_tlb``. It follows one page and one ASID, both
@@ -1056,9 +1056,9 @@ may still be held. The pass-1 check tells a line request from an end marker by
 following the store requests in order from acceptance to result, because a
 pass-1 result carries no request kind.
 
-``dvl_tlb_walk`` reads the T2 registers of the load pipeline and of the store
-port (``l2_*`` and ``u_st.s2_*`` in ``dvl_tlb``) for its strengthening
-invariants. A change to those stages must update the harness.
+``dvl_tlb_flush`` reads the T2 ports of ``dvl_tlb_ld`` and ``dvl_tlb_st`` and
+their stale, hit and multiple-hit registers for its strengthening invariants. A
+change to those stages must update the harness.
 
 A change of ``csr_priv``, ``csr_sum`` or ``csr_mxr`` does not discard a walk
 outstanding at the change, so ``dvl_tlb_fill``, whose controls change in any
@@ -1136,12 +1136,12 @@ each, so a run with ``FORMAL_JOBS=2`` takes about half an hour.
      - ``pass1_single``
    * - 13
      - a load lookup with a multiple hit walks without a flush
-     - ``dvl_tlb_walk``
+     - ``dvl_tlb_flush``
      - ``walk_after_flush``
    * - 14
      - a store lookup with a multiple hit and no walk to join walks without
        a flush
-     - ``dvl_tlb_walk``
+     - ``dvl_tlb_flush``
      - ``walk_after_flush``
 
 The head proof takes an arrived beat as final, which the sequencer proof shows

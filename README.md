@@ -107,7 +107,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
 | line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.7% of lines (3,014 of 3,024), 99.4% of branches (1,450 of 1,459), 123 of 123 cover points | `make coverage` |
-| formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_walk`) | every proof passes | 10 of 10, 8 proved by k-induction and 2 by abc pdr | `make formal` |
+| formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`) | every proof passes | 10 of 10, 8 proved by k-induction and 2 by abc pdr | `make formal` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (288,312 cells, before `dvl_stb` was split into its join and line units) | `make pnr-gate-reset` |
@@ -131,7 +131,7 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and lowered the server line-aligned stream from 98.0% to 95.8% of the port (24 more cycles in its window). The cause of the second has not been traced. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
 - `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
-- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, and the TLB's fences, walk discard and multiple hits. No proof covers agen, stb or ldal, or the TLB's translations, permission checks, park queue and attribute table. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_walk` reads T2 registers inside `dvl_tlb`, so a change to those stages must update its harness. The op queue proof leaves out the completion port, the range and signature checks and the divider, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
+- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, and the TLB's fences, walk discard and multiple hits. No proof covers agen, stb or ldal, or the TLB's translations, permission checks, park queue and attribute table. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, so a change to those stages must update its harness. The op queue proof leaves out the completion port, the range and signature checks and the divider, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
 - `dv/coverage/runs.txt` holds no server random run and no `random_xlate` run, so the cover points of the translation tests (`walk`, `xlate` and the fence forms) are not part of `make coverage`.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
 
