@@ -18,6 +18,7 @@ MUTANT_PROOF_TIMEOUT ?= 2400
 MUTANT_PROOF_JOBS ?= 2
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 4
+FORMAL_FAULT_TIMEOUT ?= 1800
 COVERAGE_TIMEOUT ?= 300
 
 # compile jobs of one testbench build; the runners build several at once
@@ -119,10 +120,14 @@ mutant-proofs:
 		--jobs $(MUTANT_PROOF_JOBS) --timeout $(MUTANT_PROOF_TIMEOUT)
 
 # proofs of dv/formal at small sizes
-.PHONY: formal
+.PHONY: formal formal-faults
 
 formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
+# the one-line faults of dv/formal/faults.tsv, each on a copy of rtl/, outside CI
+formal-faults:
+	$(PYTHON) dv/formal/faults.py --build $(BUILD)/formal-faults --jobs $(FORMAL_JOBS) --timeout $(FORMAL_FAULT_TIMEOUT)
 
 .PHONY: coverage
 
