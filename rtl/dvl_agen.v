@@ -263,6 +263,8 @@ module dvl_agen #(
   wire [63:0] ld_req_vaddr;
   wire [63:0] ld_req_vend;
   wire [VL_W-1:0] ld_req_elem;
+  wire [VL_W-1:0] ld_req_seg;
+  wire [2:0] ld_req_field;
   wire [5:0] ld_req_ofs;
   wire [MAP_W-1:0] ld_req_map;
   wire [COUNT_W-1:0] ld_req_count;
@@ -276,6 +278,8 @@ module dvl_agen #(
   wire ld_line_dead;
   wire [63:0] ld_line_vaddr;
   wire [VL_W-1:0] ld_line_elem;
+  wire [VL_W-1:0] ld_line_seg;
+  wire [2:0] ld_line_field;
   wire [5:0] ld_line_ofs;
   wire [MAP_W-1:0] ld_line_map;
   wire [COUNT_W-1:0] ld_line_count;
@@ -342,6 +346,8 @@ module dvl_agen #(
       .req_vaddr(ld_line_vaddr),
       .req_vend(ld_req_vend),
       .req_elem(ld_line_elem),
+      .req_seg(ld_line_seg),
+      .req_field(ld_line_field),
       .req_ofs(ld_line_ofs),
       .req_map(ld_line_map),
       .req_count(ld_line_count),
@@ -367,6 +373,8 @@ module dvl_agen #(
   wire [          63:0] ld_elem_vaddr;
   wire [          63:0] ld_elem_vend;
   wire [      VL_W-1:0] ld_elem_elem;
+  wire [      VL_W-1:0] ld_elem_seg;
+  wire [           2:0] ld_elem_field;
   wire [           5:0] ld_elem_ofs;
   wire [     MAP_W-1:0] ld_elem_map;
   wire [   COUNT_W-1:0] ld_elem_count;
@@ -438,6 +446,8 @@ module dvl_agen #(
       .req_vaddr(ld_elem_vaddr),
       .req_vend(ld_elem_vend),
       .req_elem(ld_elem_elem),
+      .req_seg(ld_elem_seg),
+      .req_field(ld_elem_field),
       .req_ofs(ld_elem_ofs),
       .req_map(ld_elem_map),
       .req_count(ld_elem_count),
@@ -455,6 +465,8 @@ module dvl_agen #(
   assign ld_req_dead = ld_elem_valid ? ld_elem_dead : ld_line_dead;
   assign ld_req_vaddr = ld_elem_valid ? ld_elem_vaddr : ld_line_vaddr;
   assign ld_req_elem = ld_elem_valid ? ld_elem_elem : ld_line_elem;
+  assign ld_req_seg = ld_elem_valid ? ld_elem_seg : ld_line_seg;
+  assign ld_req_field = ld_elem_valid ? ld_elem_field : ld_line_field;
   assign ld_req_ofs = ld_elem_valid ? ld_elem_ofs : ld_line_ofs;
   assign ld_req_map = ld_elem_valid ? ld_elem_map : ld_line_map;
   assign ld_req_count = ld_elem_valid ? ld_elem_count : ld_line_count;
@@ -500,8 +512,8 @@ module dvl_agen #(
   assign slot_pl_last = ld_req_last;
   assign slot_pl_kind = ld_req_kind;
   assign slot_pl_elem = ld_req_elem;
-  assign slot_pl_seg = ld_req_elem;
-  assign slot_pl_field = 3'd0;
+  assign slot_pl_seg = ld_req_seg;
+  assign slot_pl_field = ld_req_field;
   assign slot_pl_ofs = ld_req_ofs;
   assign slot_pl_map = ld_req_map;
   assign slot_pl_eew = ld_req_eew;
@@ -559,6 +571,8 @@ module dvl_agen #(
   wire [63:0] st_line_vaddr;
   wire [63:0] st_line_vend;
   wire [VL_W-1:0] st_line_elem;
+  wire [VL_W-1:0] st_line_seg;
+  wire [2:0] st_line_field;
   wire [5:0] st_line_ofs;
   wire [MAP_W-1:0] st_line_map;
   wire [COUNT_W-1:0] st_line_count;
@@ -626,6 +640,8 @@ module dvl_agen #(
       .req_vaddr(st_line_vaddr),
       .req_vend(st_line_vend),
       .req_elem(st_line_elem),
+      .req_seg(st_line_seg),
+      .req_field(st_line_field),
       .req_ofs(st_line_ofs),
       .req_map(st_line_map),
       .req_count(st_line_count),
@@ -651,6 +667,8 @@ module dvl_agen #(
   wire [63:0] st_elem_vaddr;
   wire [63:0] st_elem_vend;
   wire [VL_W-1:0] st_elem_elem;
+  wire [VL_W-1:0] st_elem_seg;
+  wire [2:0] st_elem_field;
   wire [5:0] st_elem_ofs;
   wire [MAP_W-1:0] st_elem_map;
   wire [COUNT_W-1:0] st_elem_count;
@@ -721,6 +739,8 @@ module dvl_agen #(
       .req_vaddr(st_elem_vaddr),
       .req_vend(st_elem_vend),
       .req_elem(st_elem_elem),
+      .req_seg(st_elem_seg),
+      .req_field(st_elem_field),
       .req_ofs(st_elem_ofs),
       .req_map(st_elem_map),
       .req_count(st_elem_count),
@@ -739,8 +759,8 @@ module dvl_agen #(
   assign streq_vaddr = st_elem_valid ? st_elem_vaddr : st_line_vaddr;
   assign streq_vend = st_elem_valid ? st_elem_vend : st_line_vend;
   assign streq_elem = st_elem_valid ? st_elem_elem : st_line_elem;
-  assign streq_seg = streq_elem;
-  assign streq_field = 3'd0;
+  assign streq_seg = st_elem_valid ? st_elem_seg : st_line_seg;
+  assign streq_field = st_elem_valid ? st_elem_field : st_line_field;
   assign streq_ofs = st_elem_valid ? st_elem_ofs : st_line_ofs;
   assign streq_map = st_elem_valid ? st_elem_map : st_line_map;
   assign streq_count = st_elem_valid ? st_elem_count : st_line_count;

@@ -69,6 +69,8 @@ module dvl_agen_elem #(
     req_vaddr,
     req_vend,
     req_elem,
+    req_seg,
+    req_field,
     req_ofs,
     req_map,
     req_count,
@@ -127,6 +129,8 @@ module dvl_agen_elem #(
   output [63:0] req_vaddr;
   output [63:0] req_vend;
   output [VL_W-1:0] req_elem;
+  output [VL_W-1:0] req_seg;
+  output [2:0] req_field;
   output [5:0] req_ofs;
   output [MAP_W-1:0] req_map;
   output [COUNT_W-1:0] req_count;
@@ -182,6 +186,7 @@ module dvl_agen_elem #(
   reg [VL_W-1:0] s0_vstart_reg;
   reg [VL_W-1:0] s0_evl_reg;
   reg [VL_W-1:0] s0_flat_end_reg;
+  reg [VL_W-1:0] s0_flat_first_reg;
   reg [63:0] s0_base_reg;
   reg [63:0] s0_stride_reg;
   reg [63:0] s0_acc_reg;
@@ -208,7 +213,9 @@ module dvl_agen_elem #(
   endgenerate
   wire [VL_W-1:0] in_group_mask = (op_nf != 3'd0) ? {VL_W{1'b0}} : ~({VL_W{1'b1}} << in_group_log);
   wire [VL_W-1:0] in_first = op_vstart & ~in_group_mask;
-  wire [FLAT_W-1:0] in_flat_end = times_fields(op_evl, op_nf);
+  // one shift-add serves the flat end at intake and the flat first element in the cycle after, because
+  // stage 0 takes no op in that cycle
+  wire [FLAT_W-1:0] flat_product = times_fields(s0_fresh_reg ? s0_first_reg : op_evl, s0_fresh_reg ? s0_nf_reg : op_nf);
   wire [VL_W-1:0] in_last = op_evl - 1'b1;
 
   // row ranges of the op's mask and index elements
@@ -218,7 +225,6 @@ module dvl_agen_elem #(
   wire [FLAT_W-1:0] in_index_last = ({3'b000, in_last} << op_ieew) >> ROWB_LOG;
 
   wire seq_take;
-  wire [FLAT_W-1:0] s0_flat_first = times_fields(s0_first_reg, s0_nf_reg);
   wire s0_prep_done = !s0_fresh_reg && s0_rem_reg == {VL_W{1'b0}};
   assign op_ready = !rst && (!s0_valid_reg || seq_take);
   wire op_take = op_valid && op_ready;
@@ -255,7 +261,7 @@ module dvl_agen_elem #(
       s0_first_reg <= in_first;
       s0_vstart_reg <= op_vstart;
       s0_evl_reg <= op_evl;
-      s0_flat_end_reg <= in_flat_end[VL_W-1:0];
+      s0_flat_end_reg <= flat_product[VL_W-1:0];
       s0_base_reg <= op_base;
       s0_stride_reg <= in_stride;
       s0_acc_reg <= op_base;
@@ -267,6 +273,7 @@ module dvl_agen_elem #(
       s0_rem_reg <= s0_rem_reg >> 1;
     end
     s0_triple_reg <= add_split(s0_stride_reg, s0_stride_reg << 1);
+    if (s0_fresh_reg) s0_flat_first_reg <= flat_product[VL_W-1:0];
   end
 
   // mask and index row streams
@@ -477,7 +484,7 @@ module dvl_agen_elem #(
       seq_group_log_reg <= s0_group_log_reg;
       seq_pos_reg <= s0_first_reg;
       seq_field_reg <= 3'd0;
-      seq_flat_reg <= s0_flat_first[VL_W-1:0];
+      seq_flat_reg <= s0_flat_first_reg;
       seq_vstart_reg <= s0_vstart_reg;
       seq_evl_reg <= s0_evl_reg;
       seq_flat_end_reg <= s0_flat_end_reg;
@@ -608,6 +615,10 @@ module dvl_agen_elem #(
       .grp_eew(seq_eew_reg),
       .grp_flat(seq_flat_reg),
       .grp_flat_end(seq_flat_end_reg),
+      .grp_segment(seq_segment),
+      .grp_seg(seq_pos_reg),
+      .grp_field(seq_field_reg),
+      .grp_evl(seq_evl_reg),
       .grp_active(grp_present & grp_mask),
       .grp_p(grp_p),
       .grp_q(grp_q),
@@ -621,6 +632,8 @@ module dvl_agen_elem #(
       .req_vaddr(req_vaddr),
       .req_vend(req_vend),
       .req_elem(req_elem),
+      .req_seg(req_seg),
+      .req_field(req_field),
       .req_ofs(req_ofs),
       .req_map(req_map),
       .req_count(req_count),
@@ -630,7 +643,7 @@ module dvl_agen_elem #(
 
   assign busy = s0_valid_reg || seq_valid_reg || addr_busy || rdq_valid_reg || rows_held != {HELD_W{1'b0}};
 
-  wire unused_bits = &{1'b0, in_row_log, in_flat_end[FLAT_W-1:VL_W], in_mask_first[FLAT_W-1:GROW_W], in_mask_last[FLAT_W-1:GROW_W],
-                       in_index_first[FLAT_W-1:GROW_W], in_index_last[FLAT_W-1:GROW_W], s0_flat_first[FLAT_W-1:VL_W], seq_index_bytes, index_bytes, mask_window, seq_mask_next};
+  wire unused_bits = &{1'b0, in_row_log, flat_product[FLAT_W-1:VL_W], in_mask_first[FLAT_W-1:GROW_W], in_mask_last[FLAT_W-1:GROW_W],
+                       in_index_first[FLAT_W-1:GROW_W], in_index_last[FLAT_W-1:GROW_W], seq_index_bytes, index_bytes, mask_window, seq_mask_next};
 
 endmodule

@@ -43,6 +43,10 @@ module dvl_agen_elem_addr #(
     grp_eew,
     grp_flat,
     grp_flat_end,
+    grp_segment,
+    grp_seg,
+    grp_field,
+    grp_evl,
     grp_active,
     grp_p,
     grp_q,
@@ -57,6 +61,8 @@ module dvl_agen_elem_addr #(
     req_vaddr,
     req_vend,
     req_elem,
+    req_seg,
+    req_field,
     req_ofs,
     req_map,
     req_count,
@@ -93,6 +99,10 @@ module dvl_agen_elem_addr #(
   input [1:0] grp_eew;
   input [VL_W-1:0] grp_flat;
   input [VL_W-1:0] grp_flat_end;
+  input grp_segment;
+  input [VL_W-1:0] grp_seg;
+  input [2:0] grp_field;
+  input [VL_W-1:0] grp_evl;
   input [N-1:0] grp_active;
   input [N*64-1:0] grp_p;
   input [N*64-1:0] grp_q;
@@ -108,6 +118,8 @@ module dvl_agen_elem_addr #(
   output [63:0] req_vaddr;
   output [63:0] req_vend;
   output [VL_W-1:0] req_elem;
+  output [VL_W-1:0] req_seg;
+  output [2:0] req_field;
   output [5:0] req_ofs;
   output [MAP_W-1:0] req_map;
   output [COUNT_W-1:0] req_count;
@@ -128,6 +140,10 @@ module dvl_agen_elem_addr #(
   reg [1:0] a1_eew_reg;
   reg [VL_W-1:0] a1_flat_reg;
   reg [VL_W-1:0] a1_flat_end_reg;
+  reg a1_segment_reg;
+  reg [VL_W-1:0] a1_seg_reg;
+  reg [2:0] a1_field_reg;
+  reg [VL_W-1:0] a1_evl_reg;
   reg [N-1:0] a1_active_reg;
   reg [N*64-1:0] a1_p_reg;
   reg [N*64-1:0] a1_q_reg;
@@ -154,6 +170,10 @@ module dvl_agen_elem_addr #(
       a1_eew_reg <= grp_eew;
       a1_flat_reg <= grp_flat;
       a1_flat_end_reg <= grp_flat_end;
+      a1_segment_reg <= grp_segment;
+      a1_seg_reg <= grp_seg;
+      a1_field_reg <= grp_field;
+      a1_evl_reg <= grp_evl;
       a1_active_reg <= grp_active;
       a1_p_reg <= grp_p;
       a1_q_reg <= grp_q;
@@ -174,6 +194,10 @@ module dvl_agen_elem_addr #(
   reg [1:0] a2_eew_reg;
   reg [VL_W-1:0] a2_flat_reg;
   reg [VL_W-1:0] a2_flat_end_reg;
+  reg a2_segment_reg;
+  reg [VL_W-1:0] a2_seg_reg;
+  reg [2:0] a2_field_reg;
+  reg [VL_W-1:0] a2_evl_reg;
   reg [N-1:0] a2_active_reg;
   reg [N*64-1:0] a2_addr_reg;
 
@@ -205,6 +229,10 @@ module dvl_agen_elem_addr #(
       a2_eew_reg <= a1_eew_reg;
       a2_flat_reg <= a1_flat_reg;
       a2_flat_end_reg <= a1_flat_end_reg;
+      a2_segment_reg <= a1_segment_reg;
+      a2_seg_reg <= a1_seg_reg;
+      a2_field_reg <= a1_field_reg;
+      a2_evl_reg <= a1_evl_reg;
       a2_active_reg <= a1_active_reg;
       a2_addr_reg <= a1_addr;
     end else begin
@@ -329,6 +357,10 @@ module dvl_agen_elem_addr #(
       .in_eew(a2_eew_reg),
       .in_flat(a2_flat_reg),
       .in_flat_end(a2_flat_end_reg),
+      .in_segment(a2_segment_reg),
+      .in_seg(a2_seg_reg),
+      .in_field(a2_field_reg),
+      .in_evl(a2_evl_reg),
       .in_active(a2_active_reg),
       .in_link(a2_link),
       .in_misalign(a2_misalign),
@@ -343,6 +375,8 @@ module dvl_agen_elem_addr #(
       .req_vaddr(req_vaddr),
       .req_vend(req_vend),
       .req_elem(req_elem),
+      .req_seg(req_seg),
+      .req_field(req_field),
       .req_ofs(req_ofs),
       .req_map(req_map),
       .req_count(req_count),

@@ -65,6 +65,8 @@ module dvl_agen_gen #(
     req_vaddr,
     req_vend,
     req_elem,
+    req_seg,
+    req_field,
     req_ofs,
     req_map,
     req_count,
@@ -121,6 +123,8 @@ module dvl_agen_gen #(
   output [63:0] req_vaddr;
   output [63:0] req_vend;
   output [VL_W-1:0] req_elem;
+  output [VL_W-1:0] req_seg;
+  output [2:0] req_field;
   output [5:0] req_ofs;
   output [MAP_W-1:0] req_map;
   output [COUNT_W-1:0] req_count;
@@ -151,35 +155,40 @@ module dvl_agen_gen #(
     end
   endfunction
 
-  // lowest and highest set bit, from the isolated lowest one and or trees
-  function automatic [5:0] encode_one;
-    input [63:0] one_hot;
-    integer j;
-    integer k;
+  // lowest or highest set bit by a tree of halves, each node keeping the index found in the half it prefers
+  function automatic [5:0] find_set;
+    input [63:0] bits;
+    input highest;
+    reg [63:0] any;
+    reg [383:0] index;
+    reg take_high;
+    integer level;
+    integer node;
     begin
-      encode_one = 6'd0;
-      for (k = 0; k < 6; k = k + 1) begin
-        for (j = 0; j < 64; j = j + 1) begin
-          if (((j >> k) & 1) == 1) encode_one[k] = encode_one[k] | one_hot[j];
+      any   = bits;
+      index = 384'd0;
+      for (level = 1; level <= 6; level = level + 1) begin
+        for (node = 0; node < (64 >> level); node = node + 1) begin
+          take_high = highest ? any[2*node+1] || !any[2*node] : any[2*node+1] && !any[2*node];
+          index[node*6+:6] = take_high ? index[(2*node+1)*6+:6] | (6'd1 << (level - 1)) : index[(2*node)*6+:6];
+          any[node] = any[2*node] || any[2*node+1];
         end
       end
+      find_set = index[5:0];
     end
   endfunction
 
   function automatic [5:0] lowest_set;
     input [63:0] bits;
     begin
-      lowest_set = encode_one(bits & (~bits + 64'd1));
+      lowest_set = find_set(bits, 1'b0);
     end
   endfunction
 
   function automatic [5:0] highest_set;
     input [63:0] bits;
-    reg [63:0] reversed;
-    integer j;
     begin
-      for (j = 0; j < 64; j = j + 1) reversed[j] = bits[63-j];
-      highest_set = 6'd63 - lowest_set(reversed);
+      highest_set = find_set(bits, 1'b1);
     end
   endfunction
 
@@ -218,6 +227,7 @@ module dvl_agen_gen #(
   // stage 0: op taken, flat sizes and byte offsets
   reg s0_valid_reg;
   reg s0_stop_reg;
+  reg s0_fresh_reg;
   reg [AGE_W-1:0] s0_age_reg;
   reg [TAG_W-1:0] s0_tag_reg;
   reg [1:0] s0_eew_reg;
@@ -231,11 +241,18 @@ module dvl_agen_gen #(
   reg [OFS_W-1:0] s0_ofs_end_reg;
   reg [VL_W-1:0] s0_flat_start_reg;
   reg [VL_W-1:0] s0_flat_end_reg;
+  reg [2:0] s0_nf_reg;
+  reg [VL_W-1:0] s0_vstart_reg;
+  reg [VL_W-1:0] s0_evl_reg;
 
   wire [2:0] in_low_mask = (3'b001 << op_eew) - 3'b001;
-  wire [FLAT_W-1:0] in_flat_start = times_fields(op_vstart, op_nf);
-  wire [FLAT_W-1:0] in_flat_end = times_fields(op_evl, op_nf);
   wire in_end_only = op_vstart >= op_evl;
+
+  // one shift-add serves the flat start at intake and, for a segment op, the flat end in the cycle after,
+  // which holds the op back one cycle. Other ops take evl as their flat end.
+  wire [FLAT_W-1:0] flat_product = times_fields(
+      s0_fresh_reg ? s0_evl_reg : op_vstart, s0_fresh_reg ? s0_nf_reg : op_nf
+  );
 
   wire s0_squash = flush_valid && age_younger(s0_age_reg, flush_age);
   wire s1_take;
@@ -247,13 +264,16 @@ module dvl_agen_gen #(
     if (rst) begin
       s0_valid_reg <= 1'b0;
       s0_stop_reg  <= 1'b0;
+      s0_fresh_reg <= 1'b0;
     end else if (op_take) begin
       s0_valid_reg <= !(STORE != 0 && op_squash);
       s0_stop_reg  <= op_squash;
+      s0_fresh_reg <= op_nf != 3'd0;
     end else begin
       if (s1_take) s0_valid_reg <= 1'b0;
       else if (STORE != 0 && s0_squash) s0_valid_reg <= 1'b0;
       if (s0_squash) s0_stop_reg <= 1'b1;
+      s0_fresh_reg <= 1'b0;
     end
   end
 
@@ -268,10 +288,16 @@ module dvl_agen_gen #(
       s0_misalign_reg <= (op_base[2:0] & in_low_mask) != 3'd0;
       s0_low_bits_reg <= op_base[2:0] & in_low_mask;
       s0_base_reg <= {op_base[63:3], op_base[2:0] & ~in_low_mask};
-      s0_ofs_start_reg <= {3'b000, in_flat_start} << op_eew;
-      s0_ofs_end_reg <= {3'b000, in_flat_end} << op_eew;
-      s0_flat_start_reg <= in_flat_start[VL_W-1:0];
-      s0_flat_end_reg <= in_flat_end[VL_W-1:0];
+      s0_ofs_start_reg <= {3'b000, flat_product} << op_eew;
+      s0_ofs_end_reg <= {6'd0, op_evl} << op_eew;
+      s0_flat_start_reg <= flat_product[VL_W-1:0];
+      s0_flat_end_reg <= op_evl;
+      s0_nf_reg <= op_nf;
+      s0_vstart_reg <= op_vstart;
+      s0_evl_reg <= op_evl;
+    end else if (s0_fresh_reg) begin
+      s0_ofs_end_reg  <= {3'b000, flat_product} << s0_eew_reg;
+      s0_flat_end_reg <= flat_product[VL_W-1:0];
     end
   end
 
@@ -291,6 +317,10 @@ module dvl_agen_gen #(
   reg [OFS_W-1:0] s1_remain_reg;
   reg [POS_W-1:0] s1_pos_reg;
   reg [VL_W-1:0] s1_flat_end_reg;
+  reg [2:0] s1_nf_reg;
+  reg [VL_W-1:0] s1_evl_reg;
+  reg [VL_W-1:0] s1_seg_reg;
+  reg [2:0] s1_field_reg;
 
   // mask rows of the op in stage 1
   reg [MROWS * DATA_W-1:0] mbuf_reg;
@@ -342,7 +372,7 @@ module dvl_agen_gen #(
   wire s1_go = s1_valid_reg && !s1_kill && s2_accept && (s1_end_mode || !s1_masked_reg || s1_rows_ok);
   wire s1_done = s1_go && s1_item_last;
   wire s1_free = !s1_valid_reg || s1_done || s1_kill;
-  assign s1_take = s0_valid_reg && s1_free && !(STORE != 0 && s0_squash);
+  assign s1_take = s0_valid_reg && !s0_fresh_reg && s1_free && !(STORE != 0 && s0_squash);
   wire mask_reset = s1_done || s1_kill;
 
   // stage 1 entry values
@@ -353,6 +383,14 @@ module dvl_agen_gen #(
   wire [VL_W-1:0] s0_row_first = s0_flat_start_reg >> LOG_DW;
   wire [VL_W-1:0] s0_row_last = s0_flat_last >> LOG_DW;
   wire s0_mask_on = s0_masked_reg && !s0_end_only_reg && !s0_stop_reg;
+
+  // segment and field of the first element of the line, stepped by the elements from it to the line end
+  wire [9:0] s1_step = split_fields(s1_room >> s1_eew_reg, s1_nf_reg);
+  wire [3:0] s1_fields = {1'b0, s1_nf_reg} + 4'd1;
+  wire [3:0] s1_field_sum = {1'b0, s1_field_reg} + {1'b0, s1_step[2:0]};
+  wire s1_field_wrap = s1_field_sum >= s1_fields;
+  wire [3:0] s1_field_next = s1_field_wrap ? s1_field_sum - s1_fields : s1_field_sum;
+  wire [VL_W-1:0] s1_seg_next = s1_seg_reg + {{VL_W - 7{1'b0}}, s1_step[9:3]} + {{VL_W - 1{1'b0}}, s1_field_wrap};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -382,11 +420,17 @@ module dvl_agen_gen #(
       s1_remain_reg <= s0_ofs_end_reg - s0_ofs_start_reg;
       s1_pos_reg <= s0_pos;
       s1_flat_end_reg <= s0_flat_end_reg;
+      s1_nf_reg <= s0_nf_reg;
+      s1_evl_reg <= s0_evl_reg;
+      s1_seg_reg <= s0_vstart_reg;
+      s1_field_reg <= 3'd0;
     end else if (s1_go) begin
       s1_first_reg <= 1'b0;
       s1_addr_reg <= {s1_addr_reg[63:6] + 58'd1, 6'd0};
       s1_remain_reg <= s1_remain_reg - {{OFS_W - 7{1'b0}}, s1_room};
       s1_pos_reg <= s1_pos_reg + {{POS_W - 7{1'b0}}, s1_slots};
+      s1_seg_reg <= s1_seg_next;
+      s1_field_reg <= s1_field_next[2:0];
     end
   end
 
@@ -461,14 +505,14 @@ module dvl_agen_gen #(
   reg s2_misalign_reg;
   reg [2:0] s2_low_bits_reg;
   reg [57:0] s2_vline_reg;
-  reg [63:0] s2_range_reg;
-  reg [63:0] s2_window_reg;
+  reg [63:0] s2_map_reg;
   reg [POS_W-1:0] s2_pos_reg;
   reg [VL_W-1:0] s2_flat_end_reg;
+  reg s2_segment_reg;
+  reg [VL_W-1:0] s2_seg_reg;
+  reg [2:0] s2_field_reg;
 
-  wire [63:0] s2_map = s2_range_reg & (s2_masked_reg ? spread_mask(
-      s2_window_reg, s2_eew_reg
-  ) : {64{1'b1}});
+  wire [63:0] s2_map = s2_map_reg;
   wire s2_any = |s2_map;
   wire [5:0] s2_low = lowest_set(s2_map);
   wire [5:0] s2_high = highest_set(s2_map);
@@ -507,10 +551,12 @@ module dvl_agen_gen #(
       s2_misalign_reg <= s1_misalign_reg;
       s2_low_bits_reg <= s1_low_bits_reg;
       s2_vline_reg <= s1_addr_reg[63:6];
-      s2_range_reg <= byte_range(s1_ofs, s1_ofs_last);
-      s2_window_reg <= s1_window;
+      s2_map_reg <= byte_range(s1_ofs, s1_ofs_last) & (s1_masked_reg ? spread_mask(s1_window, s1_eew_reg) : {64{1'b1}});
       s2_pos_reg <= s1_pos_reg;
       s2_flat_end_reg <= s1_flat_end_reg;
+      s2_segment_reg <= s1_nf_reg != 3'd0;
+      s2_seg_reg <= s1_end_mode ? s1_evl_reg : s1_seg_reg;
+      s2_field_reg <= s1_end_mode ? 3'd0 : s1_field_reg;
     end else if (s2_flushed || load_stop(s2_age_reg)) begin
       s2_dead_reg <= 1'b1;
     end
@@ -524,9 +570,11 @@ module dvl_agen_gen #(
   reg [`DVL_REQ_W-1:0] s3_kind_reg;
   reg s3_last_reg;
   reg [63:0] s3_vaddr_reg;
-  reg [63:0] s3_vend_reg;
+  reg [5:0] s3_vend_ofs_reg;
   reg [VL_W-1:0] s3_elem_reg;
-  reg [5:0] s3_ofs_reg;
+  reg s3_segment_reg;
+  reg [VL_W-1:0] s3_seg_reg;
+  reg [2:0] s3_field_reg;
   reg [MAP_W-1:0] s3_map_reg;
   reg [COUNT_W-1:0] s3_count_reg;
   reg s3_page_enter_reg;
@@ -544,9 +592,11 @@ module dvl_agen_gen #(
   reg [`DVL_REQ_W-1:0] s4_kind_reg;
   reg s4_last_reg;
   reg [63:0] s4_vaddr_reg;
-  reg [63:0] s4_vend_reg;
+  reg [5:0] s4_vend_ofs_reg;
   reg [VL_W-1:0] s4_elem_reg;
-  reg [5:0] s4_ofs_reg;
+  reg s4_segment_reg;
+  reg [VL_W-1:0] s4_seg_reg;
+  reg [2:0] s4_field_reg;
   reg [MAP_W-1:0] s4_map_reg;
   reg [COUNT_W-1:0] s4_count_reg;
   reg s4_page_enter_reg;
@@ -586,9 +636,11 @@ module dvl_agen_gen #(
       s4_kind_reg <= s3_kind_reg;
       s4_last_reg <= s3_last_reg;
       s4_vaddr_reg <= s3_vaddr_reg;
-      s4_vend_reg <= s3_vend_reg;
+      s4_vend_ofs_reg <= s3_vend_ofs_reg;
       s4_elem_reg <= s3_elem_reg;
-      s4_ofs_reg <= s3_ofs_reg;
+      s4_segment_reg <= s3_segment_reg;
+      s4_seg_reg <= s3_seg_reg;
+      s4_field_reg <= s3_field_reg;
       s4_map_reg <= s3_map_reg;
       s4_count_reg <= s3_count_reg;
       s4_page_enter_reg <= s3_page_enter_reg;
@@ -607,32 +659,32 @@ module dvl_agen_gen #(
       s3_masked_reg <= s2_masked_reg;
       s3_eew_reg <= s2_eew_reg;
       s3_page_enter_reg <= s2_first_reg && !s2_is_end && !s2_is_misalign;
+      s3_segment_reg <= s2_segment_reg;
+      s3_seg_reg <= s2_seg_reg;
+      s3_field_reg <= s2_field_reg;
       if (s2_is_end) begin
-        s3_kind_reg  <= `DVL_REQ_END;
-        s3_last_reg  <= 1'b1;
+        s3_kind_reg <= `DVL_REQ_END;
+        s3_last_reg <= 1'b1;
         s3_vaddr_reg <= {s2_vline_reg, 6'd0};
-        s3_vend_reg  <= {s2_vline_reg, 6'd0};
-        s3_elem_reg  <= s2_flat_end_reg;
-        s3_ofs_reg   <= 6'd0;
-        s3_map_reg   <= {MAP_W{1'b0}};
+        s3_vend_ofs_reg <= 6'd0;
+        s3_elem_reg <= s2_flat_end_reg;
+        s3_map_reg <= {MAP_W{1'b0}};
         s3_count_reg <= {COUNT_W{1'b0}};
       end else if (s2_is_misalign) begin
-        s3_kind_reg  <= `DVL_REQ_MISALIGN;
-        s3_last_reg  <= 1'b1;
+        s3_kind_reg <= `DVL_REQ_MISALIGN;
+        s3_last_reg <= 1'b1;
         s3_vaddr_reg <= {s2_vline_reg, s2_low[5:3], s2_low[2:0] | s2_low_bits_reg};
-        s3_vend_reg  <= {s2_vline_reg, s2_low[5:3], s2_low[2:0] | s2_low_bits_reg};
-        s3_elem_reg  <= s2_elem_pos[VL_W-1:0];
-        s3_ofs_reg   <= {s2_low[5:3], s2_low[2:0] | s2_low_bits_reg};
-        s3_map_reg   <= {MAP_W{1'b0}};
+        s3_vend_ofs_reg <= {s2_low[5:3], s2_low[2:0] | s2_low_bits_reg};
+        s3_elem_reg <= s2_elem_pos[VL_W-1:0];
+        s3_map_reg <= {MAP_W{1'b0}};
         s3_count_reg <= {{COUNT_W - 1{1'b0}}, 1'b1};
       end else begin
-        s3_kind_reg  <= `DVL_REQ_LINE;
-        s3_last_reg  <= s2_last_reg;
+        s3_kind_reg <= `DVL_REQ_LINE;
+        s3_last_reg <= s2_last_reg;
         s3_vaddr_reg <= {s2_vline_reg, s2_low};
-        s3_vend_reg  <= {s2_vline_reg, s2_high};
-        s3_elem_reg  <= s2_elem_pos[VL_W-1:0];
-        s3_ofs_reg   <= s2_low;
-        s3_map_reg   <= s2_map;
+        s3_vend_ofs_reg <= s2_high;
+        s3_elem_reg <= s2_elem_pos[VL_W-1:0];
+        s3_map_reg <= s2_map;
         s3_count_reg <= s2_count;
       end
     end else if (s3_flushed || load_stop(s3_age_reg)) begin
@@ -645,20 +697,24 @@ module dvl_agen_gen #(
   assign req_tag = s4_tag_reg;
   assign req_kind = s4_kind_reg;
   assign req_last = s4_last_reg;
-  assign req_dead = s4_dead_reg || s4_flushed || load_stop(s4_age_reg);
+  // loads read no end address, stores drop squashed requests and prefetch nothing, so each side leaves
+  // out the other's fields
+  assign req_dead = STORE == 0 && (s4_dead_reg || s4_flushed || load_stop(s4_age_reg));
   assign req_vaddr = s4_vaddr_reg;
-  assign req_vend = s4_vend_reg;
+  assign req_vend = STORE != 0 ? {s4_vaddr_reg[63:6], s4_vend_ofs_reg} : 64'd0;
   assign req_elem = s4_elem_reg;
-  assign req_ofs = s4_ofs_reg;
+  assign req_seg = s4_segment_reg ? s4_seg_reg : s4_elem_reg;
+  assign req_field = s4_field_reg;
+  assign req_ofs = s4_vaddr_reg[5:0];
   assign req_map = s4_map_reg;
   assign req_count = s4_count_reg;
   assign req_eew = s4_eew_reg;
-  assign req_page_enter = s4_page_enter_reg;
+  assign req_page_enter = STORE == 0 && s4_page_enter_reg;
 
   assign busy = s0_valid_reg || s1_valid_reg || s2_valid_reg || s3_valid_reg || s4_valid_reg
       || mrd_valid_reg
       || mout_reg != {MCNT_W{1'b0}} || mdrop_reg != {MCNT_W{1'b0}};
 
-  wire unused_bits = &{1'b0, op_mode, s1_shift_full, s0_row_first, s0_row_last, s2_elem_pos[POS_W-1:VL_W]};
+  wire unused_bits = &{1'b0, op_mode, s1_shift_full, s0_row_first, s0_row_last, s2_elem_pos[POS_W-1:VL_W], s1_field_next[3]};
 
 endmodule

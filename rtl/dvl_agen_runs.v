@@ -31,6 +31,10 @@ module dvl_agen_runs #(
     in_eew,
     in_flat,
     in_flat_end,
+    in_segment,
+    in_seg,
+    in_field,
+    in_evl,
     in_active,
     in_link,
     in_misalign,
@@ -46,6 +50,8 @@ module dvl_agen_runs #(
     req_vaddr,
     req_vend,
     req_elem,
+    req_seg,
+    req_field,
     req_ofs,
     req_map,
     req_count,
@@ -84,6 +90,10 @@ module dvl_agen_runs #(
   input [1:0] in_eew;
   input [VL_W-1:0] in_flat;
   input [VL_W-1:0] in_flat_end;
+  input in_segment;
+  input [VL_W-1:0] in_seg;
+  input [2:0] in_field;
+  input [VL_W-1:0] in_evl;
   input [N-1:0] in_active;
   input [N-1:0] in_link;
   input [N-1:0] in_misalign;
@@ -100,6 +110,8 @@ module dvl_agen_runs #(
   output [63:0] req_vaddr;
   output [63:0] req_vend;
   output [VL_W-1:0] req_elem;
+  output [VL_W-1:0] req_seg;
+  output [2:0] req_field;
   output [5:0] req_ofs;
   output [MAP_W-1:0] req_map;
   output [COUNT_W-1:0] req_count;
@@ -127,6 +139,10 @@ module dvl_agen_runs #(
   reg [3:0] q_eew_reg;
   reg [2*VL_W-1:0] q_flat_reg;
   reg [2*VL_W-1:0] q_flat_end_reg;
+  reg [1:0] q_segment_reg;
+  reg [2*VL_W-1:0] q_seg_reg;
+  reg [5:0] q_field_reg;
+  reg [2*VL_W-1:0] q_evl_reg;
   reg [2*N-1:0] q_active_reg;
   reg [2*N-1:0] q_link_reg;
   reg [2*N-1:0] q_misalign_reg;
@@ -158,6 +174,10 @@ module dvl_agen_runs #(
       q_eew_reg[q_tail_reg*2+:2] <= in_eew;
       q_flat_reg[q_tail_reg*VL_W+:VL_W] <= in_flat;
       q_flat_end_reg[q_tail_reg*VL_W+:VL_W] <= in_flat_end;
+      q_segment_reg[q_tail_reg] <= in_segment;
+      q_seg_reg[q_tail_reg*VL_W+:VL_W] <= in_seg;
+      q_field_reg[q_tail_reg*3+:3] <= in_field;
+      q_evl_reg[q_tail_reg*VL_W+:VL_W] <= in_evl;
       q_active_reg[q_tail_reg*N+:N] <= in_active;
       q_link_reg[q_tail_reg*N+:N] <= in_link;
       q_misalign_reg[q_tail_reg*N+:N] <= in_misalign;
@@ -188,6 +208,10 @@ module dvl_agen_runs #(
   wire [1:0] g_eew = q_eew_reg[q_head_reg*2+:2];
   wire [VL_W-1:0] g_flat = q_flat_reg[q_head_reg*VL_W+:VL_W];
   wire [VL_W-1:0] g_flat_end = q_flat_end_reg[q_head_reg*VL_W+:VL_W];
+  wire g_segment = q_segment_reg[q_head_reg];
+  wire [VL_W-1:0] g_seg = q_seg_reg[q_head_reg*VL_W+:VL_W];
+  wire [2:0] g_field = q_field_reg[q_head_reg*3+:3];
+  wire [VL_W-1:0] g_evl = q_evl_reg[q_head_reg*VL_W+:VL_W];
   wire [N-1:0] g_active = q_active_reg[q_head_reg*N+:N];
   wire [N-1:0] g_link = q_link_reg[q_head_reg*N+:N];
   wire [N-1:0] g_misalign = q_misalign_reg[q_head_reg*N+:N];
@@ -201,11 +225,15 @@ module dvl_agen_runs #(
   reg [TAG_W-1:0] cur_tag_reg;
   reg [1:0] cur_eew_reg;
   reg [VL_W-1:0] cur_flat_end_reg;
+  reg cur_segment_reg;
+  reg [VL_W-1:0] cur_evl_reg;
   reg [P_W-1:0] ptr_reg;
 
   reg run_valid_reg;
   reg run_misalign_reg;
   reg [VL_W-1:0] run_elem_reg;
+  reg [VL_W-1:0] run_seg_reg;
+  reg [2:0] run_field_reg;
   reg [57:0] run_line_reg;
   reg [5:0] run_ofs_reg;
   reg [RMAP_W-1:0] run_map_reg;
@@ -290,6 +318,12 @@ module dvl_agen_runs #(
       end
     end
   end
+
+  // segment and field of a run of a segment op, whose groups are fields of one segment. For other ops the
+  // segment is the element and the field is 0.
+  wire [VL_W-1:0] close_seg = run_valid_reg ? run_seg_reg : g_seg;
+  wire [2:0] close_field = run_valid_reg ? run_field_reg : g_field + first_active[2:0];
+  wire [2:0] open_field = g_field + cut1[2:0];
 
   // the run closed at the first break, and the run opened from it
   reg [RMAP_W-1:0] close_map;
@@ -392,10 +426,14 @@ module dvl_agen_runs #(
       cur_tag_reg <= g_tag;
       cur_eew_reg <= g_eew;
       cur_flat_end_reg <= g_flat_end;
+      cur_segment_reg <= g_segment;
+      cur_evl_reg <= g_evl;
     end
     if (b_go && normal) begin
       if (cut1_found) begin
         run_elem_reg <= open_elem;
+        run_seg_reg <= g_seg;
+        run_field_reg <= open_field;
         run_line_reg <= cut1_addr[63:6];
         run_ofs_reg <= cut1_addr[5:0];
         run_map_reg <= open_map;
@@ -403,6 +441,8 @@ module dvl_agen_runs #(
         run_top_ofs_reg <= open_top_ofs;
       end else if (!g_last) begin
         run_elem_reg <= close_elem;
+        run_seg_reg <= close_seg;
+        run_field_reg <= close_field;
         run_line_reg <= close_line;
         run_ofs_reg <= close_ofs;
         run_map_reg <= close_map;
@@ -420,9 +460,11 @@ module dvl_agen_runs #(
   reg [`DVL_REQ_W-1:0] c_kind_reg;
   reg c_last_reg;
   reg [63:0] c_vaddr_reg;
-  reg [63:0] c_vend_reg;
+  reg [5:0] c_vend_ofs_reg;
   reg [VL_W-1:0] c_elem_reg;
-  reg [5:0] c_ofs_reg;
+  reg c_segment_reg;
+  reg [VL_W-1:0] c_seg_reg;
+  reg [2:0] c_field_reg;
   reg [RMAP_W-1:0] c_map_reg;
   reg [COUNT_W-1:0] c_count_reg;
   reg [1:0] c_eew_reg;
@@ -443,35 +485,39 @@ module dvl_agen_runs #(
   always @(posedge clk) begin
     if (emit_go) begin
       c_dead_reg <= b_squash;
-      c_age_reg  <= op_age_now;
-      c_tag_reg  <= g_start ? g_tag : cur_tag_reg;
-      c_eew_reg  <= op_eew_now;
+      c_age_reg <= op_age_now;
+      c_tag_reg <= g_start ? g_tag : cur_tag_reg;
+      c_eew_reg <= op_eew_now;
+      c_segment_reg <= g_start ? g_segment : cur_segment_reg;
       if (emit_stop || (emit_final && !close_any)) begin
-        c_kind_reg  <= `DVL_REQ_END;
-        c_last_reg  <= 1'b1;
+        c_kind_reg <= `DVL_REQ_END;
+        c_last_reg <= 1'b1;
         c_vaddr_reg <= 64'd0;
-        c_vend_reg  <= 64'd0;
-        c_elem_reg  <= g_start ? g_flat_end : cur_flat_end_reg;
-        c_ofs_reg   <= 6'd0;
-        c_map_reg   <= {RMAP_W{1'b0}};
+        c_vend_ofs_reg <= 6'd0;
+        c_elem_reg <= g_start ? g_flat_end : cur_flat_end_reg;
+        c_seg_reg <= g_start ? g_evl : cur_evl_reg;
+        c_field_reg <= 3'd0;
+        c_map_reg <= {RMAP_W{1'b0}};
         c_count_reg <= {COUNT_W{1'b0}};
       end else if (emit_misalign) begin
-        c_kind_reg  <= `DVL_REQ_MISALIGN;
-        c_last_reg  <= 1'b1;
+        c_kind_reg <= `DVL_REQ_MISALIGN;
+        c_last_reg <= 1'b1;
         c_vaddr_reg <= run_misalign_reg ? {run_line_reg, run_ofs_reg} : {close_line, close_ofs};
-        c_vend_reg  <= run_misalign_reg ? {run_line_reg, run_ofs_reg} : {close_line, close_ofs};
-        c_elem_reg  <= run_misalign_reg ? run_elem_reg : close_elem;
-        c_ofs_reg   <= run_misalign_reg ? run_ofs_reg : close_ofs;
-        c_map_reg   <= {RMAP_W{1'b0}};
+        c_vend_ofs_reg <= run_misalign_reg ? run_ofs_reg : close_ofs;
+        c_elem_reg <= run_misalign_reg ? run_elem_reg : close_elem;
+        c_seg_reg <= run_misalign_reg ? run_seg_reg : close_seg;
+        c_field_reg <= run_misalign_reg ? run_field_reg : close_field;
+        c_map_reg <= {RMAP_W{1'b0}};
         c_count_reg <= {{COUNT_W - 1{1'b0}}, 1'b1};
       end else begin
-        c_kind_reg  <= `DVL_REQ_LINE;
-        c_last_reg  <= emit_final;
+        c_kind_reg <= `DVL_REQ_LINE;
+        c_last_reg <= emit_final;
         c_vaddr_reg <= {close_line, close_ofs};
-        c_vend_reg  <= {close_line, close_top_ofs | {3'b000, eew_bytes_less}};
-        c_elem_reg  <= close_elem;
-        c_ofs_reg   <= close_ofs;
-        c_map_reg   <= close_map;
+        c_vend_ofs_reg <= close_top_ofs | {3'b000, eew_bytes_less};
+        c_elem_reg <= close_elem;
+        c_seg_reg <= close_seg;
+        c_field_reg <= close_field;
+        c_map_reg <= close_map;
         c_count_reg <= {{COUNT_W - RIDX_W - 1{1'b0}}, {1'b0, close_top} + 1'b1};
       end
     end else if (c_flushed || load_stop(c_age_reg)) begin
@@ -484,11 +530,14 @@ module dvl_agen_runs #(
   assign req_tag = c_tag_reg;
   assign req_kind = c_kind_reg;
   assign req_last = c_last_reg;
-  assign req_dead = c_dead_reg || c_flushed || load_stop(c_age_reg);
+  // loads read no end address and stores drop squashed requests, so each side leaves out the other's field
+  assign req_dead = STORE == 0 && (c_dead_reg || c_flushed || load_stop(c_age_reg));
   assign req_vaddr = c_vaddr_reg;
-  assign req_vend = c_vend_reg;
+  assign req_vend = STORE != 0 ? {c_vaddr_reg[63:6], c_vend_ofs_reg} : 64'd0;
   assign req_elem = c_elem_reg;
-  assign req_ofs = c_ofs_reg;
+  assign req_seg = c_segment_reg ? c_seg_reg : c_elem_reg;
+  assign req_field = c_segment_reg ? c_field_reg : 3'd0;
+  assign req_ofs = c_vaddr_reg[5:0];
   assign req_map = {{MAP_W - RMAP_W{1'b0}}, c_map_reg};
   assign req_count = c_count_reg;
   assign req_eew = c_eew_reg;

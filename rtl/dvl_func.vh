@@ -43,3 +43,25 @@ function automatic [2:0] highest_of_eight;
     end
   end
 endfunction
+
+// a count below 128 split by the field count nf + 1 into quotient and remainder {q[6:0], r[2:0]}, one
+// compare and subtract per quotient bit
+function automatic [9:0] split_fields;
+  input [6:0] split_count;
+  input [2:0] split_nf;
+  reg [6:0] split_rest;
+  reg [6:0] split_divisor;
+  integer bit_index;
+  begin
+    split_rest = split_count;
+    split_divisor = {4'd0, split_nf} + 7'd1;
+    split_fields = 10'd0;
+    for (bit_index = 6; bit_index >= 0; bit_index = bit_index - 1) begin
+      if ((split_rest >> bit_index) >= split_divisor) begin
+        split_rest = split_rest - (split_divisor << bit_index);
+        split_fields[3+bit_index] = 1'b1;
+      end
+    end
+    split_fields[2:0] = split_rest[2:0];
+  end
+endfunction

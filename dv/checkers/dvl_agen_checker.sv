@@ -19,17 +19,23 @@ module dvl_agen_checker #(
     input agen_ld_ready,
     input [AGE_W-1:0] ld_op_age,
     input [`DVL_MODE_W-1:0] ld_op_mode,
+    input [2:0] ld_op_nf,
     input ld_fault_valid,
     input [AGE_W-1:0] ld_fault_age,
     input cancel_valid,
     input [AGE_W-1:0] cancel_age,
+    input st_op_valid,
     input st_op_ready,
+    input [AGE_W-1:0] st_op_age,
+    input [2:0] st_op_nf,
     input slot_alloc_valid,
     input slot_alloc_ready,
     input [$clog2(NRP)-1:0] slot_tail,
     input slot_pl_last,
     input [`DVL_REQ_W-1:0] slot_pl_kind,
     input [$clog2(VLEN):0] slot_pl_elem,
+    input [$clog2(VLEN):0] slot_pl_seg,
+    input [2:0] slot_pl_field,
     input [63:0] slot_pl_map,
     input [6:0] slot_pl_count,
     input [63:6] slot_pl_vline,
@@ -50,6 +56,8 @@ module dvl_agen_checker #(
     input [63:0] streq_vend,
     input [63:0] streq_map,
     input [$clog2(VLEN):0] streq_elem,
+    input [$clog2(VLEN):0] streq_seg,
+    input [2:0] streq_field,
     input [6:0] streq_count,
     input streq_emap,
     input [1:0] streq_eew,
@@ -180,6 +188,7 @@ module dvl_agen_checker #(
 
   // exactly one last slot per started load op, in start order
   reg [AGE_W-1:0] open_age[0:OPEN_DEPTH-1];
+  reg [2:0] open_nf[0:OPEN_DEPTH-1];
   reg [2:0] open_head;
   reg [2:0] open_tail;
   reg [3:0] open_count;
@@ -194,6 +203,7 @@ module dvl_agen_checker #(
     end else begin
       if (ld_start) begin
         open_age[open_tail] <= ld_op_age;
+        open_nf[open_tail] <= ld_op_nf;
         open_tail <= open_tail + 3'd1;
       end
       if (slot_close) open_head <= open_head + 3'd1;
@@ -203,6 +213,35 @@ module dvl_agen_checker #(
 
   a_slot_open_op :
   assert property (slot_take |-> open_count != 0 && ldreq_age == open_age[open_head]);
+
+  // segment and field name the first flat element of every slot and store request (END: evl segments)
+  function automatic bit seg_field_ok(input int segment, input int field, input int element, input int nf);
+    return field <= nf && segment * (nf + 1) + field == element;
+  endfunction
+
+  reg [2:0] st_nf_by_age[0:(1<<AGE_W)-1];
+
+  always @(posedge clk) begin
+    if (!rst && st_op_valid && st_op_ready) st_nf_by_age[st_op_age] <= st_op_nf;
+  end
+
+  a_slot_seg_field :
+  assert property (slot_take |-> seg_field_ok(
+      int'(slot_pl_seg), int'(slot_pl_field), int'(slot_pl_elem), int'(open_nf[open_head])
+  ))
+  else
+    $error(
+        "slot elem %0d, seg %0d field %0d, nf %0d", slot_pl_elem, slot_pl_seg, slot_pl_field, open_nf[open_head]
+    );
+  a_streq_seg_field :
+  assert property (streq_valid && streq_ready |-> seg_field_ok(
+      int'(streq_seg), int'(streq_field), int'(streq_elem), int'(st_nf_by_age[streq_age])
+  ))
+  else
+    $error(
+        "store request elem %0d, seg %0d field %0d, nf %0d", streq_elem, streq_seg, streq_field,
+        st_nf_by_age[streq_age]
+    );
   a_open_bound :
   assert property (open_count <= OPEN_DEPTH);
   a_start_ready :
@@ -244,17 +283,18 @@ module dvl_agen_checker #(
 
   always @(posedge clk) begin
     if (!rst && trace_on && slot_alloc_valid)
-      $display("%t agen slot %0d age %0d kind %0d last %0d emap %0d elem %0d count %0d vline %h map %h", $time,
-               slot_tail, ldreq_age, slot_pl_kind, slot_pl_last, slot_pl_emap, slot_pl_elem, slot_pl_count,
-               slot_pl_vline, slot_pl_map);
+      $display("%t agen slot %0d age %0d kind %0d last %0d emap %0d elem %0d seg %0d field %0d count %0d vline %h map %h",
+               $time, slot_tail, ldreq_age, slot_pl_kind, slot_pl_last, slot_pl_emap, slot_pl_elem, slot_pl_seg,
+               slot_pl_field, slot_pl_count, slot_pl_vline, slot_pl_map);
     if (!rst && trace_on && ld_start)
       $display("%t agen load start age %0d mode %0d open %0d", $time, ld_op_age, ld_op_mode, open_count);
     if (!rst && trace_on && (ld_fault_valid || cancel_valid || s_flush_valid))
       $display("%t agen stop fault %0d age %0d cancel %0d age %0d flush %0d age %0d", $time, ld_fault_valid,
                ld_fault_age, cancel_valid, cancel_age, s_flush_valid, s_flush_age);
     if (!rst && trace_on && streq_valid && streq_ready)
-      $display("%t agen store age %0d kind %0d last %0d emap %0d elem %0d count %0d vaddr %h map %h", $time,
-               streq_age, streq_kind, streq_last, streq_emap, streq_elem, streq_count, streq_vaddr, streq_map);
+      $display("%t agen store age %0d kind %0d last %0d emap %0d elem %0d seg %0d field %0d count %0d vaddr %h map %h",
+               $time, streq_age, streq_kind, streq_last, streq_emap, streq_elem, streq_seg, streq_field, streq_count,
+               streq_vaddr, streq_map);
   end
 
   // prefetch requests never reserve a slot
@@ -286,17 +326,23 @@ bind dvl_agen dvl_agen_checker #(
     .agen_ld_ready(agen_ld_ready),
     .ld_op_age(ld_op_age),
     .ld_op_mode(ld_op_mode),
+    .ld_op_nf(ld_op_nf),
     .ld_fault_valid(ld_fault_valid),
     .ld_fault_age(ld_fault_age),
     .cancel_valid(cancel_valid),
     .cancel_age(cancel_age),
+    .st_op_valid(st_op_valid),
     .st_op_ready(st_op_ready),
+    .st_op_age(st_op_age),
+    .st_op_nf(st_op_nf),
     .slot_alloc_valid(slot_alloc_valid),
     .slot_alloc_ready(slot_alloc_ready),
     .slot_tail(slot_tail),
     .slot_pl_last(slot_pl_last),
     .slot_pl_kind(slot_pl_kind),
     .slot_pl_elem(slot_pl_elem),
+    .slot_pl_seg(slot_pl_seg),
+    .slot_pl_field(slot_pl_field),
     .slot_pl_map(slot_pl_map),
     .slot_pl_count(slot_pl_count),
     .slot_pl_vline(slot_pl_vline),
@@ -317,6 +363,8 @@ bind dvl_agen dvl_agen_checker #(
     .streq_vend(streq_vend),
     .streq_map(streq_map),
     .streq_elem(streq_elem),
+    .streq_seg(streq_seg),
+    .streq_field(streq_field),
     .streq_count(streq_count),
     .streq_emap(st_elem_valid),
     .streq_eew(st_elem_eew),
