@@ -351,8 +351,6 @@ module dvl_ldal #(
 
   wire [BB_LOG-1:0] first_active = lowest_set(beat_map);
   wire [BB_LOG-1:0] error_active = lowest_set(error_map);
-  wire [SP_W-1:0] first_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, first_active};
-  wire [SP_W-1:0] first_line_elem = first_bytes >> cur_eew;
   wire [SP_W-1:0] error_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, error_active};
   wire [SP_W-1:0] error_elem = error_bytes >> cur_eew;
   wire [SP_W-1:0] line_fault_bytes = item_fault ? elem_bytes : error_bytes;
@@ -365,12 +363,15 @@ module dvl_ldal #(
   wire [5:0] fault_ofs = !cur_elements ? line_fault_ofs : entry_misalign ? wb_pl_ofs : entry_fault_ofs;
   wire [`DVL_CAUSE_W-1:0] fault_cause = item_fault ? wb_cause : `DVL_CAUSE_LD_ACCESS;
 
-  // segment ops: flat elements of the item, then sub-items from the segment unit
+  // segment ops: elements of the item counted from the slot's first element, then sub-items from the
+  // segment unit
   wire [BB_LOG-1:0] last_active = highest_set(beat_map);
-  wire [SP_W-1:0] last_bytes = beat_start + {{SP_W - BB_LOG{1'b0}}, last_active};
-  wire [SP_W-1:0] last_line_elem = last_bytes >> cur_eew;
-  wire [VL_W-1:0] first_flat = cur_elements ? wb_pl_elem + {{VL_W - 3{1'b0}}, first_index} : first_line_elem[VL_W-1:0];
-  wire [VL_W-1:0] last_flat = cur_elements ? wb_pl_elem + {{VL_W - 3{1'b0}}, last_index} : last_line_elem[VL_W-1:0];
+  wire [5:0] first_byte_step = (beat_base | {{6 - BB_LOG{1'b0}}, first_active}) - wb_pl_ofs;
+  wire [5:0] last_byte_step = (beat_base | {{6 - BB_LOG{1'b0}}, last_active}) - wb_pl_ofs;
+  wire [5:0] error_byte_step = (beat_base | {{6 - BB_LOG{1'b0}}, error_active}) - wb_pl_ofs;
+  wire [6:0] first_step = cur_elements ? {4'd0, first_index} : {1'b0, first_byte_step >> cur_eew};
+  wire [6:0] last_step = cur_elements ? {4'd0, last_index} : {1'b0, last_byte_step >> cur_eew};
+  wire [6:0] fault_step = cur_elements ? {4'd0, fault_index} : item_fault ? 7'd0 : {1'b0, error_byte_step >> cur_eew};
   wire seg_item = wb_valid && op_live && cur_segment;
   wire i_free;
 
@@ -402,11 +403,12 @@ module dvl_ldal #(
       .op_end(op_end),
       .fresh(fresh_reg),
       .empty(cur_empty),
-      .fault_flat(fault_elem),
+      .slot_seg(wb_pl_seg),
+      .slot_field(wb_pl_field),
+      .first_step(first_step),
+      .last_step(last_step),
+      .fault_step(fault_step),
       .fault_ofs(fault_ofs),
-      .first_flat(first_flat),
-      .last_flat(last_flat),
-      .elem(wb_pl_elem),
       .pl_ofs(wb_pl_ofs),
       .map(wb_pl_map),
       .element_map(cur_elements),
@@ -637,9 +639,8 @@ module dvl_ldal #(
   assign idle = !(|wbq_valid_reg) && lane_idle && !cancel_valid_reg;
 
   wire unused_ok = &{1'b0, beat_wide[11:6], data_twice[511:0], map_twice[63:0], fault_bytes[SP_W-1],
-      error_elem[SP_W-1:VL_W], first_line_elem[SP_W-1:VL_W], first_bytes[SP_W-1], error_bytes[SP_W-1],
+      error_elem[SP_W-1:VL_W], error_bytes[SP_W-1],
       beat_end[SP_W-1], cover_end[SP_W-1], group_end[SP_W-1], evl_bytes[SP_W-1],
-      vstart_bytes[SP_W-1], beat_start[SP_W-1], last_line_elem[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any,
-      wb_pl_seg, wb_pl_field};
+      vstart_bytes[SP_W-1], beat_start[SP_W-1], first_pos[SP_W-1], last_end[SP_W-1], entry_any};
 
 endmodule

@@ -29,11 +29,12 @@ module dvl_ldal_seg #(
     op_end,
     fresh,
     empty,
-    fault_flat,
+    slot_seg,
+    slot_field,
+    first_step,
+    last_step,
+    fault_step,
     fault_ofs,
-    first_flat,
-    last_flat,
-    elem,
     pl_ofs,
     map,
     element_map,
@@ -68,21 +69,13 @@ module dvl_ldal_seg #(
 );
 
   `include "dvl_params.vh"
+  `include "dvl_func.vh"
 
   localparam POS_W = $clog2(VLEN) + 1;
-  localparam SHIFT = VL_W + 3;
-  localparam D_W = VL_W + 2;
+  // element steps from the slot's first element, signed, within -8 to 127
+  localparam D_W = 9;
   localparam VLENB_LOG = $clog2(VLENB);
   localparam [POS_W-1:0] VLENB_POS = VLENB[POS_W-1:0];
-  localparam ONE_SHIFT = 1 << SHIFT;
-  localparam [SHIFT:0] RECIP_1 = ONE_SHIFT;
-  localparam [SHIFT:0] RECIP_2 = (ONE_SHIFT + 1) / 2;
-  localparam [SHIFT:0] RECIP_3 = (ONE_SHIFT + 2) / 3;
-  localparam [SHIFT:0] RECIP_4 = (ONE_SHIFT + 3) / 4;
-  localparam [SHIFT:0] RECIP_5 = (ONE_SHIFT + 4) / 5;
-  localparam [SHIFT:0] RECIP_6 = (ONE_SHIFT + 5) / 6;
-  localparam [SHIFT:0] RECIP_7 = (ONE_SHIFT + 6) / 7;
-  localparam [SHIFT:0] RECIP_8 = (ONE_SHIFT + 7) / 8;
 
   input clk;
   input rst;
@@ -94,11 +87,12 @@ module dvl_ldal_seg #(
   input op_end;
   input fresh;
   input empty;
-  input [VL_W-1:0] fault_flat;
+  input [VL_W-1:0] slot_seg;
+  input [2:0] slot_field;
+  input [6:0] first_step;
+  input [6:0] last_step;
+  input [6:0] fault_step;
   input [5:0] fault_ofs;
-  input [VL_W-1:0] first_flat;
-  input [VL_W-1:0] last_flat;
-  input [VL_W-1:0] elem;
   input [5:0] pl_ofs;
   input [MAP_W-1:0] map;
   input element_map;
@@ -132,38 +126,6 @@ module dvl_ldal_seg #(
   output [VL_W-1:0] fault_seg;
   output fault_item;
   output [5:0] fault_seg_ofs;
-
-  // segment of a flat index as a product with the reciprocal of the field count, exact for every
-  // index below 2**VL_W
-  function automatic [SHIFT:0] reciprocal;
-    input [2:0] fields_minus_one;
-    begin
-      case (fields_minus_one)
-        3'd0: reciprocal = RECIP_1;
-        3'd1: reciprocal = RECIP_2;
-        3'd2: reciprocal = RECIP_3;
-        3'd3: reciprocal = RECIP_4;
-        3'd4: reciprocal = RECIP_5;
-        3'd5: reciprocal = RECIP_6;
-        3'd6: reciprocal = RECIP_7;
-        default: reciprocal = RECIP_8;
-      endcase
-    end
-  endfunction
-
-  // segment count times the field count, by shift and add
-  function automatic [D_W-1:0] times_fields;
-    input [VL_W-1:0] count;
-    input [2:0] fields_minus_one;
-    reg [D_W-1:0] wide;
-    reg [3:0] count_fields;
-    begin
-      wide = {2'b00, count};
-      count_fields = {1'b0, fields_minus_one} + 4'd1;
-      times_fields = (count_fields[0] ? wide : {D_W{1'b0}}) + (count_fields[1] ? wide << 1 : {D_W{1'b0}})
-          + (count_fields[2] ? wide << 2 : {D_W{1'b0}}) + (count_fields[3] ? wide << 3 : {D_W{1'b0}});
-    end
-  endfunction
 
   wire [3:0] fields = {1'b0, nf} + 4'd1;
   wire [POS_W-1:0] field_bytes = VLENB_POS << emul;
@@ -199,12 +161,15 @@ module dvl_ldal_seg #(
   wire [VL_W-1:0] front = fresh ? vstart : front_reg;
   wire [7:0] held = fresh ? 8'd0 : hold_valid_reg;
 
-  // capture: flat bounds of the item, registered ahead of the products to keep the beat decode and the
-  // multiplier in separate cycles
+  // capture: element steps of the item from the slot's first element, registered ahead of the split to
+  // keep the beat decode and the compare chain in separate cycles
   reg cap_valid_reg;
-  reg [VL_W-1:0] cap_first_reg;
-  reg [VL_W-1:0] cap_end_reg;
-  reg [VL_W-1:0] cap_fault_reg;
+  reg [VL_W-1:0] cap_seg_reg;
+  reg [6:0] cap_first_step_reg;
+  reg [6:0] cap_end_step_reg;
+  reg [6:0] cap_first_count_reg;
+  reg [6:0] cap_end_count_reg;
+  reg [6:0] cap_fault_count_reg;
   reg [5:0] cap_fault_ofs_reg;
   reg cap_live_reg;
   reg cap_faults_reg;
@@ -216,9 +181,12 @@ module dvl_ldal_seg #(
 
   always @(posedge clk) begin
     if (cap_go) begin
-      cap_first_reg <= first_flat;
-      cap_end_reg <= last_flat + {{VL_W - 1{1'b0}}, 1'b1};
-      cap_fault_reg <= fault_flat;
+      cap_seg_reg <= slot_seg;
+      cap_first_step_reg <= first_step;
+      cap_end_step_reg <= last_step + 7'd1;
+      cap_first_count_reg <= first_step + {4'd0, slot_field};
+      cap_end_count_reg <= last_step + {4'd0, slot_field} + 7'd1;
+      cap_fault_count_reg <= fault_step + {4'd0, slot_field};
       cap_fault_ofs_reg <= fault_ofs;
       cap_live_reg <= item_live;
       cap_faults_reg <= item_fault;
@@ -228,19 +196,23 @@ module dvl_ldal_seg #(
     end
   end
 
-  // decode: segment bounds of the item
-  wire [SHIFT:0] recip = reciprocal(nf);
-  wire [VL_W+SHIFT:0] first_product = {{SHIFT + 1{1'b0}}, cap_first_reg} * {{VL_W{1'b0}}, recip};
-  wire [VL_W+SHIFT:0] end_product = {{SHIFT + 1{1'b0}}, cap_end_reg} * {{VL_W{1'b0}}, recip};
-  wire [VL_W+SHIFT:0] k_product = {{SHIFT + 1{1'b0}}, cap_fault_reg} * {{VL_W{1'b0}}, recip};
-  wire [VL_W-1:0] first_seg = first_product[SHIFT+:VL_W];
-  wire [VL_W-1:0] end_seg = end_product[SHIFT+:VL_W];
-  wire [VL_W-1:0] k_seg = k_product[SHIFT+:VL_W];
+  // decode: segment bounds of the item, as the slot's segment plus the whole segments in a step, and the
+  // steps to field 0 of the first and of the partial segment
+  wire [9:0] first_split = split_fields(cap_first_count_reg, nf);
+  wire [9:0] end_split = split_fields(cap_end_count_reg, nf);
+  wire [9:0] k_split = split_fields(cap_fault_count_reg, nf);
+  wire [VL_W-1:0] first_seg = cap_seg_reg + {{VL_W - 7{1'b0}}, first_split[9:3]};
+  wire [VL_W-1:0] end_seg = cap_seg_reg + {{VL_W - 7{1'b0}}, end_split[9:3]};
+  wire [VL_W-1:0] k_seg = cap_seg_reg + {{VL_W - 7{1'b0}}, k_split[9:3]};
+  wire [D_W-1:0] lo_step = {2'b00, cap_first_step_reg} - {{D_W - 3{1'b0}}, first_split[2:0]};
+  wire [D_W-1:0] hi_step = {2'b00, cap_end_step_reg} - {{D_W - 3{1'b0}}, end_split[2:0]};
   wire [511:0] hold_shifted;
-  wire unused_products = &{1'b0, first_product[SHIFT-1:0], first_product[VL_W+SHIFT],
-      end_product[SHIFT-1:0], end_product[VL_W+SHIFT], k_product[SHIFT-1:0], k_product[VL_W+SHIFT],
-      hold_shifted[511:64]};
+  wire unused_split = &{1'b0, k_split[2:0], hold_shifted[511:64]};
   wire dec_go = cap_valid_reg && !dec_valid_reg;
+
+  reg [D_W-1:0] d_lo_step_reg;
+  reg [D_W-1:0] d_hi_step_reg;
+  reg d_partial_reg;
 
   always @(posedge clk) begin
     if (dec_go) begin
@@ -254,6 +226,9 @@ module dvl_ldal_seg #(
           : (cap_held_reg != 8'd0) ? cap_front_reg : first_seg;
       d_hi_reg <= cap_faults_reg ? k_seg : cap_live_reg ? end_seg : cap_front_reg;
       d_held_reg <= cap_held_reg;
+      d_lo_step_reg <= lo_step;
+      d_hi_step_reg <= hi_step;
+      d_partial_reg <= end_split[2:0] != 3'd0;
     end
   end
 
@@ -272,16 +247,12 @@ module dvl_ldal_seg #(
   reg hold_left_reg;
   reg d_keep_reg;
 
-  wire [D_W-1:0] elem_wide = {2'b00, elem};
-  wire [D_W-1:0] lo_flat = times_fields(d_lo_reg, nf);
-  wire [D_W-1:0] hi_flat = times_fields(d_hi_reg, nf);
-  wire [D_W-1:0] last_wide = {2'b00, cap_end_reg};
   wire setup_go = dec_valid_reg && !setup_valid_reg;
   wire has_data = d_hi_reg > d_lo_reg;
   wire ma_gap = fill_ma && d_lo_reg > d_front_reg;
   wire tail = d_end_reg && (fill_ta || (fill_ma && evl > d_hi_reg));
   wire need_sub = has_data || ma_gap || tail;
-  wire partial = d_live_reg && hi_flat != last_wide;
+  wire partial = d_live_reg && d_partial_reg;
 
   // E2 register
   reg e2_valid_reg;
@@ -371,9 +342,9 @@ module dvl_ldal_seg #(
 
   always @(posedge clk) begin
     if (setup_go) begin
-      d0_reg <= lo_flat - elem_wide;
-      d0_field_reg <= lo_flat - elem_wide;
-      dh_reg <= hi_flat - elem_wide;
+      d0_reg <= d_lo_step_reg;
+      d0_field_reg <= d_lo_step_reg;
+      dh_reg <= d_hi_step_reg;
       f_reg <= 3'd0;
       c_reg <= d_lo_reg;
       d_keep_reg <= d_hi_reg == d_front_reg;

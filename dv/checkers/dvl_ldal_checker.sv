@@ -43,6 +43,8 @@ module dvl_ldal_checker #(
     wb_pl_last,
     wb_pl_kind,
     wb_pl_elem,
+    wb_pl_seg,
+    wb_pl_field,
     wb_pl_ofs,
     wb_pl_map,
     wb_pl_count,
@@ -104,6 +106,8 @@ module dvl_ldal_checker #(
   input wb_pl_last;
   input [`DVL_REQ_W-1:0] wb_pl_kind;
   input [VL_W-1:0] wb_pl_elem;
+  input [VL_W-1:0] wb_pl_seg;
+  input [2:0] wb_pl_field;
   input [5:0] wb_pl_ofs;
   input [MAP_W-1:0] wb_pl_map;
   input [COUNT_W-1:0] wb_pl_count;
@@ -263,6 +267,16 @@ module dvl_ldal_checker #(
         emap_item_used : assert (skip == 1);
       end
 
+      // every item names the segment and field of its slot's first element (END: evl segments)
+      if (wb_valid && live_chk[wbq_cur_reg])
+        seg_field_flat :
+        assert (int'(wb_pl_field) < fields_chk[wbq_cur_reg]
+                && int'(wb_pl_seg) * fields_chk[wbq_cur_reg] + int'(wb_pl_field) == int'(wb_pl_elem))
+        else
+          $error(
+              "item elem %0d, seg %0d field %0d, %0d fields", wb_pl_elem, wb_pl_seg, wb_pl_field, fields_chk[wbq_cur_reg]
+          );
+
       // a cancellation names an op still held
       if (cancel_valid) begin
         skip = 0;
@@ -379,6 +393,25 @@ module dvl_ldal_checker #(
       end
     end
   end
+
+  // the segment unit steps from field 0 of the first and of the partial segment of an item, counted in
+  // elements from the slot's first element, and forms them without a product
+  int seg_fields_chk;
+  int seg_flat_chk;
+  always @* begin
+    seg_fields_chk = int'(dvl_ldal.cur_nf) + 1;
+    seg_flat_chk = int'(dvl_ldal.u_seg.cap_seg_reg) * seg_fields_chk
+        + int'(dvl_ldal.u_seg.cap_first_count_reg) - int'(dvl_ldal.u_seg.cap_first_step_reg);
+  end
+
+  seg_first_step :
+  assert property (@(posedge clk) disable iff (rst) dvl_ldal.u_seg.setup_go && dvl_ldal.u_seg.has_data
+      |-> int'(dvl_ldal.u_seg.d_lo_reg) * seg_fields_chk - seg_flat_chk
+      == int'($signed(dvl_ldal.u_seg.d_lo_step_reg)));
+  seg_partial_step :
+  assert property (@(posedge clk) disable iff (rst) dvl_ldal.u_seg.setup_go && dvl_ldal.u_seg.partial
+      |-> int'(dvl_ldal.u_seg.d_hi_reg) * seg_fields_chk - seg_flat_chk
+      == int'($signed(dvl_ldal.u_seg.d_hi_step_reg)));
 
   // idle means nothing held
   idle_empty :

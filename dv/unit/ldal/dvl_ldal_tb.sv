@@ -62,6 +62,8 @@ module dvl_ldal_tb #(
   logic [        MAP_W-1:0] wb_pl_map;
   logic [      COUNT_W-1:0] wb_pl_count;
   logic [             63:6] wb_pl_vline;
+  logic [         VL_W-1:0] wb_pl_seg;
+  logic [              2:0] wb_pl_field;
   logic                     cancel_valid;
   logic [        AGE_W-1:0] cancel_age;
   logic                     ld_cpl_valid;
@@ -134,6 +136,8 @@ module dvl_ldal_tb #(
       .wb_pl_map(wb_pl_map),
       .wb_pl_count(wb_pl_count),
       .wb_pl_vline(wb_pl_vline),
+      .wb_pl_seg(wb_pl_seg),
+      .wb_pl_field(wb_pl_field),
       .cancel_valid(cancel_valid),
       .cancel_age(cancel_age),
       .ld_cpl_valid(ld_cpl_valid),
@@ -574,6 +578,7 @@ module dvl_ldal_tb #(
 
   task automatic present_item();
     slot_t s = slots[item_op][item_slot];
+    int fields = ops[item_op].mode == `DVL_MODE_WHOLE ? 1 : ops[item_op].nf + 1;
     int beat = 0;
     bit beat_last = 1;
     if (s.fill == `DVL_FILL_LIVE) begin
@@ -596,6 +601,8 @@ module dvl_ldal_tb #(
     wb_pl_map   <= s.map;
     wb_pl_count <= COUNT_W'(s.count);
     wb_pl_vline <= s.vline[57:0];
+    wb_pl_seg   <= VL_W'(s.elem / fields);
+    wb_pl_field <= 3'(s.elem % fields);
   endtask
 
   bit item_shown = 0;
