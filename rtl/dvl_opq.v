@@ -504,7 +504,6 @@ module dvl_opq #(
       .dec_iemul(dec_iemul),
       .dec_vm(dec_vm),
       .dec_evl(dec_evl),
-      .dec_flat_end(dec_flat_end),
       .sq_full(sq_full),
       .s_commit_valid(s_commit_valid),
       .s_commit_age(s_commit_age),
@@ -534,7 +533,7 @@ module dvl_opq #(
       .p1_last(p1_last),
       .p1_fault(p1_fault),
       .p1_cause(p1_cause),
-      .p1_elem(p1_elem),
+      .p1_seg(p1_seg),
       .p1_tval(p1_tval),
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
@@ -623,6 +622,6 @@ module dvl_opq #(
 
   assign idle = !(|lq_valid_reg) && sq_idle && !m_cpl_valid;
 
-  wire unused_bits = &{1'b0, s_uop_vsew[2], data_log[3:2], index_log[3:2], mask_round[2:0], p1_seg};
+  wire unused_bits = &{1'b0, s_uop_vsew[2], data_log[3:2], index_log[3:2], mask_round[2:0], p1_elem};
 
 endmodule

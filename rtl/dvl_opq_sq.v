@@ -40,7 +40,6 @@ module dvl_opq_sq #(
     dec_iemul,
     dec_vm,
     dec_evl,
-    dec_flat_end,
     sq_full,
 
     s_commit_valid,
@@ -73,7 +72,7 @@ module dvl_opq_sq #(
     p1_last,
     p1_fault,
     p1_cause,
-    p1_elem,
+    p1_seg,
     p1_tval,
     p1_va_lo,
     p1_va_hi,
@@ -112,9 +111,7 @@ module dvl_opq_sq #(
   `include "dvl_params.vh"
   `include "dvl_func.vh"
 
-  localparam FLAT_W = VL_W + 3;
   localparam SQ_CNT_W = SQ_W + 1;
-  localparam DIV_CNT_W = $clog2(VL_W + 1);
 
   input clk;
   input rst;
@@ -137,7 +134,6 @@ module dvl_opq_sq #(
   input [1:0] dec_iemul;
   input dec_vm;
   input [VL_W-1:0] dec_evl;
-  input [FLAT_W-1:0] dec_flat_end;
   output sq_full;
 
   // commit and flush
@@ -173,7 +169,7 @@ module dvl_opq_sq #(
   input p1_last;
   input p1_fault;
   input [`DVL_CAUSE_W-1:0] p1_cause;
-  input [VL_W-1:0] p1_elem;
+  input [VL_W-1:0] p1_seg;
   input [63:0] p1_tval;
   input [63:0] p1_va_lo;
   input [63:0] p1_va_hi;
@@ -228,7 +224,6 @@ module dvl_opq_sq #(
   reg [SQ_DEPTH-1:0] sq_committed_reg;
   reg [SQ_DEPTH-1:0] sq_fault_reg;
   reg [SQ_DEPTH-1:0] sq_any_reg;
-  reg [SQ_DEPTH-1:0] sq_kseg_ok_reg;
   reg [SQ_W-1:0] sq_head_reg;
   reg [SQ_W-1:0] sq_tail_reg;
   reg [SQ_DEPTH * AGE_W-1:0] sq_age_reg;
@@ -246,9 +241,7 @@ module dvl_opq_sq #(
   reg [SQ_DEPTH * PREG_W-1:0] sq_vs3_reg;
   reg [SQ_DEPTH * PREG_W-1:0] sq_vs2_reg;
   reg [SQ_DEPTH * PREG_W-1:0] sq_v0_reg;
-  reg [SQ_DEPTH * FLAT_W-1:0] sq_flat_end_reg;
   reg [SQ_DEPTH * (`DVL_CAUSE_W)-1:0] sq_cause_reg;
-  reg [SQ_DEPTH * VL_W-1:0] sq_kelem_reg;
   reg [SQ_DEPTH * VL_W-1:0] sq_kseg_reg;
   reg [SQ_DEPTH * 64-1:0] sq_tval_reg;
   reg [SQ_DEPTH * 64-1:0] sq_lo_reg;
@@ -290,7 +283,7 @@ module dvl_opq_sq #(
   reg p1_last_reg;
   reg p1_fault_reg;
   reg [`DVL_CAUSE_W-1:0] p1_cause_reg;
-  reg [VL_W-1:0] p1_elem_reg;
+  reg [VL_W-1:0] p1_seg_reg;
   reg [63:0] p1_tval_reg;
   reg [63:0] p1_lo_reg;
   reg [63:0] p1_hi_reg;
@@ -308,68 +301,26 @@ module dvl_opq_sq #(
     p1_last_reg <= p1_last;
     p1_fault_reg <= p1_fault;
     p1_cause_reg <= p1_cause;
-    p1_elem_reg <= p1_elem;
+    p1_seg_reg <= p1_seg;
     p1_tval_reg <= p1_tval;
     p1_lo_reg <= p1_va_lo;
     p1_hi_reg <= p1_va_hi;
     p1_sig_idx_reg <= p1_sig_idx;
   end
 
-  // an end request reports elem = evl in flat elements and carries no line
+  // an end request reports seg = evl and carries no line
   wire p1_live = p1_valid_reg && sq_valid_reg[p1_sq_reg] && !sq_squash[p1_sq_reg] && !sq_p1_done_reg[p1_sq_reg];
   wire p1_first_fault = p1_live && !sq_fault_reg[p1_sq_reg] && p1_fault_reg;
-  wire p1_line = p1_live && !sq_fault_reg[p1_sq_reg] && !p1_fault_reg
-      && {3'b000, p1_elem_reg} < sq_flat_end_reg[p1_sq_reg*FLAT_W+:FLAT_W];
+  wire p1_line = p1_live && !sq_fault_reg[p1_sq_reg] && !p1_fault_reg && p1_seg_reg < sq_evl_reg[p1_sq_reg*VL_W+:VL_W];
   wire p1_lower = !sq_any_reg[p1_sq_reg] || p1_lo_reg < sq_lo_reg[p1_sq_reg*64+:64];
   wire p1_higher = !sq_any_reg[p1_sq_reg] || p1_hi_reg > sq_hi_reg[p1_sq_reg*64+:64];
   wire [SIG_W-1:0] p1_sig_bit = {{SIG_W - 1{1'b0}}, 1'b1} << p1_sig_idx_reg;
-
-  // segment index of a pass-1 fault at the head, by serial division
-  reg div_busy_reg;
-  reg [DIV_CNT_W-1:0] div_count_reg;
-  reg [VL_W-1:0] div_num_reg;
-  reg [3:0] div_rem_reg;
-  reg [VL_W-1:0] div_quo_reg;
-  wire [3:0] div_fields = {1'b0, sq_nf_reg[sq_head_reg*3+:3]} + 4'd1;
-  wire [4:0] div_trial = {div_rem_reg, div_num_reg[VL_W-1]};
-  wire div_fit = div_trial >= {1'b0, div_fields};
-  wire [4:0] div_rem_next = div_fit ? div_trial - {1'b0, div_fields} : div_trial;
-  wire div_need = sq_valid_reg[sq_head_reg] && sq_p1_done_reg[sq_head_reg] && sq_fault_reg[sq_head_reg]
-      && !sq_kseg_ok_reg[sq_head_reg] && !st_cpl_take && !sq_squash[sq_head_reg];
-  wire div_finish = div_busy_reg && div_count_reg == {DIV_CNT_W{1'b0}};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      div_busy_reg <= 1'b0;
-    end else if (!div_need) begin
-      div_busy_reg <= 1'b0;
-    end else if (!div_busy_reg) begin
-      div_busy_reg <= 1'b1;
-    end else if (div_finish) begin
-      div_busy_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!div_busy_reg) begin
-      div_count_reg <= VL_W[DIV_CNT_W-1:0];
-      div_num_reg   <= sq_kelem_reg[sq_head_reg*VL_W+:VL_W];
-      div_rem_reg   <= 4'd0;
-      div_quo_reg   <= {VL_W{1'b0}};
-    end else if (!div_finish) begin
-      div_count_reg <= div_count_reg - 1'b1;
-      div_num_reg   <= div_num_reg << 1;
-      div_rem_reg   <= div_rem_next[3:0];
-      div_quo_reg   <= {div_quo_reg[VL_W-2:0], div_fit};
-    end
-  end
 
   // store pass selection, held until taken
   wire [SQ_CNT_W-1:0] p1_started_count = count_sq(sq_valid_reg & sq_p1_started_reg);
   wire [SQ_W-1:0] p1_index = sq_head_reg + p1_started_count[SQ_W-1:0];
   wire p1_candidate = sq_valid_reg[p1_index] && !sq_p1_started_reg[p1_index];
-  wire p2_candidate = sq_valid_reg[sq_head_reg] && sq_p1_done_reg[sq_head_reg] && !sq_p2_started_reg[sq_head_reg]
-      && (!sq_fault_reg[sq_head_reg] || sq_kseg_ok_reg[sq_head_reg]);
+  wire p2_candidate = sq_valid_reg[sq_head_reg] && sq_p1_done_reg[sq_head_reg] && !sq_p2_started_reg[sq_head_reg];
   wire pick_p2 = p2_candidate && (sq_committed_reg[sq_head_reg] || !p1_candidate);
 
   reg st_op_valid_reg;
@@ -424,7 +375,6 @@ module dvl_opq_sq #(
       sq_committed_reg <= {SQ_DEPTH{1'b0}};
       sq_fault_reg <= {SQ_DEPTH{1'b0}};
       sq_any_reg <= {SQ_DEPTH{1'b0}};
-      sq_kseg_ok_reg <= {SQ_DEPTH{1'b0}};
       sq_head_reg <= {SQ_W{1'b0}};
       sq_tail_reg <= {SQ_W{1'b0}};
     end else begin
@@ -435,12 +385,8 @@ module dvl_opq_sq #(
       if (st_op_take && !st_op_pass2_reg) sq_p1_started_reg[st_op_index_reg] <= 1'b1;
       if (st_op_take && st_op_pass2_reg) sq_p2_started_reg[st_op_index_reg] <= 1'b1;
       if (p1_live && p1_last_reg) sq_p1_done_reg[p1_sq_reg] <= 1'b1;
-      if (p1_first_fault) begin
-        sq_fault_reg[p1_sq_reg]   <= 1'b1;
-        sq_kseg_ok_reg[p1_sq_reg] <= sq_nf_reg[p1_sq_reg*3+:3] == 3'd0;
-      end
+      if (p1_first_fault) sq_fault_reg[p1_sq_reg] <= 1'b1;
       if (p1_line) sq_any_reg[p1_sq_reg] <= 1'b1;
-      if (div_finish && div_need) sq_kseg_ok_reg[sq_head_reg] <= 1'b1;
       if (sq_push) begin
         sq_valid_reg[sq_tail_reg] <= 1'b1;
         sq_p1_started_reg[sq_tail_reg] <= 1'b0;
@@ -449,7 +395,6 @@ module dvl_opq_sq #(
         sq_committed_reg[sq_tail_reg] <= uop_commit;
         sq_fault_reg[sq_tail_reg] <= 1'b0;
         sq_any_reg[sq_tail_reg] <= 1'b0;
-        sq_kseg_ok_reg[sq_tail_reg] <= 1'b0;
       end
     end
   end
@@ -471,13 +416,11 @@ module dvl_opq_sq #(
       sq_vs3_reg[sq_tail_reg*PREG_W+:PREG_W] <= s_uop_vd;
       sq_vs2_reg[sq_tail_reg*PREG_W+:PREG_W] <= s_uop_vs2;
       sq_v0_reg[sq_tail_reg*PREG_W+:PREG_W] <= s_uop_v0;
-      sq_flat_end_reg[sq_tail_reg*FLAT_W+:FLAT_W] <= dec_flat_end;
       sq_sig_reg[sq_tail_reg*SIG_W+:SIG_W] <= {SIG_W{1'b0}};
     end
     if (p1_first_fault) begin
       sq_cause_reg[p1_sq_reg*`DVL_CAUSE_W+:`DVL_CAUSE_W] <= p1_cause_reg;
-      sq_kelem_reg[p1_sq_reg*VL_W+:VL_W] <= p1_elem_reg;
-      sq_kseg_reg[p1_sq_reg*VL_W+:VL_W] <= p1_elem_reg;
+      sq_kseg_reg[p1_sq_reg*VL_W+:VL_W] <= p1_seg_reg;
       sq_tval_reg[p1_sq_reg*64+:64] <= p1_tval_reg;
     end
     if (p1_line) begin
@@ -485,7 +428,6 @@ module dvl_opq_sq #(
       if (p1_higher) sq_hi_reg[p1_sq_reg*64+:64] <= p1_hi_reg;
       sq_sig_reg[p1_sq_reg*SIG_W+:SIG_W] <= sq_sig_reg[p1_sq_reg*SIG_W+:SIG_W] | p1_sig_bit;
     end
-    if (div_finish && div_need) sq_kseg_reg[sq_head_reg*VL_W+:VL_W] <= div_quo_reg;
   end
 
   // signatures and oldest store
@@ -517,6 +459,6 @@ module dvl_opq_sq #(
 
   assign sq_idle = !(|sq_valid_reg) && !p1_valid_reg;
 
-  wire unused_bits = &{1'b0, sq_kept[SQ_W], p1_started_count[SQ_W], div_rem_next[4]};
+  wire unused_bits = &{1'b0, sq_kept[SQ_W], p1_started_count[SQ_W]};
 
 endmodule

@@ -44,7 +44,6 @@ module dvl_opq_checker #(
     input [SQ_DEPTH-1:0] sq_p1_done_reg,
     input [SQ_DEPTH-1:0] sq_p2_started_reg,
     input [SQ_DEPTH-1:0] sq_fault_reg,
-    input [SQ_DEPTH-1:0] sq_kseg_ok_reg,
     input [(SQ_DEPTH > 1 ? $clog2(SQ_DEPTH) : 1)-1:0] sq_head_reg,
     input [SQ_DEPTH-1:0] ld_block
 );
@@ -105,8 +104,7 @@ module dvl_opq_checker #(
   a_st_op_entry :
   assert property (st_op_valid |-> sq_valid_reg[st_op_sq]);
   a_pass2_head :
-  assert property (st_op_valid && st_op_pass2 |-> st_op_sq == sq_head_reg && sq_p1_done_reg[st_op_sq]
-                                 && (!sq_fault_reg[st_op_sq] || sq_kseg_ok_reg[st_op_sq]));
+  assert property (st_op_valid && st_op_pass2 |-> st_op_sq == sq_head_reg && sq_p1_done_reg[st_op_sq]);
   a_pass1_fresh :
   assert property (st_op_valid && !st_op_pass2 |-> !sq_p1_started_reg[st_op_sq]);
 
@@ -135,6 +133,15 @@ module dvl_opq_checker #(
   a_committed_sticky :
   assert property (sth_valid && sth_committed && !(st_cpl_valid && st_cpl_ready)
                                        |=> sth_valid && sth_committed);
+
+  // flat element of each entry's first pass-1 fault, from the result port
+  logic [VL_W-1:0] p1_elem_chk;
+  logic [SQ_DEPTH*VL_W-1:0] kelem_chk;
+
+  always @(posedge clk) begin
+    p1_elem_chk <= dvl_opq.p1_elem;
+    if (dvl_opq.u_sq.p1_first_fault) kelem_chk[dvl_opq.u_sq.p1_sq_reg*VL_W+:VL_W] <= p1_elem_chk;
+  end
 
   // queue shape: valid entries are contiguous from the head, in age order, and pass 1 starts in queue order
   genvar i;
@@ -194,14 +201,16 @@ module dvl_opq_checker #(
       a_fault_kept :
       assert property (sq_valid_reg[i] && sq_fault_reg[i] && !(st_cpl_valid && st_cpl_ready && i == sq_head_reg)
                        && !s_flush_valid |=> sq_fault_reg[i] && $stable(
-          dvl_opq.u_sq.sq_kelem_reg[i*VL_W+:VL_W]
+          dvl_opq.u_sq.sq_kseg_reg[i*VL_W+:VL_W]
+      ) && $stable(
+          kelem_chk[i*VL_W+:VL_W]
       ));
 
       // the segment of a pass-1 fault holds the faulting flat element
       a_kseg_bounds :
-      assert property (sq_valid_reg[i] && sq_fault_reg[i] && sq_kseg_ok_reg[i]
+      assert property (sq_valid_reg[i] && sq_fault_reg[i]
                        |-> seg_holds(dvl_opq.u_sq.sq_kseg_reg[i*VL_W+:VL_W], dvl_opq.u_sq.sq_nf_reg[i*3+:3],
-                                     dvl_opq.u_sq.sq_kelem_reg[i*VL_W+:VL_W]));
+                                     kelem_chk[i*VL_W+:VL_W]));
     end
 
     // strided and indexed loads have no virtual range and rely on the line signature
@@ -285,7 +294,6 @@ bind dvl_opq dvl_opq_checker #(
     .sq_p1_done_reg(sq_p1_done_reg),
     .sq_p2_started_reg(u_sq.sq_p2_started_reg),
     .sq_fault_reg(u_sq.sq_fault_reg),
-    .sq_kseg_ok_reg(u_sq.sq_kseg_ok_reg),
     .sq_head_reg(u_sq.sq_head_reg),
     .ld_block(u_lq.ld_block)
 );
