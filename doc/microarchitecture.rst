@@ -64,6 +64,14 @@ index ``s x (nf + 1) + f``, which is also its position in memory order for
 unit-stride ops. Requests, replay slots and store lines name elements by
 flat index. For a non-segment op the flat index is the element index.
 
+Every request, replay slot and store line also carries the segment and
+field of its first flat element (``seg``, ``field``). For a non-segment op
+``seg`` is the flat index and ``field`` is 0, and an END request carries
+the op's evl in segments and field 0. The generators keep the pair as
+counters, so the units behind them find the segment of an element from the
+pair and a step of less than one line, and no unit divides a flat index by
+NF.
+
 Channels
 --------
 
@@ -245,6 +253,33 @@ generators of a side holds ops at a time, so an op of the other kind waits
 until the busy one has drained. Ops of the same kind follow each other
 without a gap.
 
+Each generator forms the flat start and end of an op, vstart x NF and evl
+x NF, with one shift-add used in two consecutive cycles. The walker needs
+them for its byte range, which runs from rs1 + vstart x NF x EB to rs1 +
+evl x NF x EB, and both generators need them for ``elem``. A segment op
+therefore stays one cycle longer in the walker's first stage, while other
+ops take evl as their flat end at once.
+
+Segment and field counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The walker keeps the segment and field of the first element of the current
+line, starting at (vstart, 0). Every line moves the pair on by its elements
+from that element to the line end, (64 - offset) / EB. That count is split
+into whole segments and a remainder of fields by one compare and subtract
+per quotient bit (``split_fields`` in ``rtl/dvl_func.vh``), and a field
+sum that reaches NF wraps into the next segment. A segment op is unmasked
+in the walker, so the first element of a line request is the first element
+of its line. Other ops send ``elem`` and 0.
+
+In the element generator SEQ already counts segments and fields
+(``seq_pos``, ``seq_field``) to form its groups. A group carries the pair
+of its first element through A1, A2 and the queue, together with the op's
+evl for the END request. All elements of a segment op's group lie in one
+segment, so the run builder gives a run the group's segment and the group's
+field plus the position of the run's first element in the group, and keeps
+the pair of an open run.
+
 Element generator pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -254,8 +289,10 @@ Element generator pipeline
    * - stage
      - work
    * - S0
-     - takes the op and, for a strided op with vstart > 0, forms
-       rs1 + vstart x rs2 by shift and add, one bit of vstart per cycle
+     - takes the op and forms the flat end, and in its second cycle the
+       flat index of the first element. For a strided op with vstart > 0
+       it forms rs1 + vstart x rs2 by shift and add, one bit of vstart per
+       cycle
    * - SEQ
      - issues one group per cycle: NADDR consecutive flat elements, or up
        to NADDR fields of one segment. Strided groups add multiples of the
@@ -567,20 +604,30 @@ carried word.
    * - cycle
      - work
    * - capture
-     - flat index of the first and last data element and of the faulting
-       element, and the fault offset
+     - the slot's segment (``wb_pl_seg``), and the steps from the slot's
+       first element to the first and past the last data element of the
+       item and to the faulting element, each added to the slot's field
+       (``wb_pl_field``), and the fault offset
    * - decode
-     - segment of each captured index. The segment of flat index i is i x R >> (VL_W + 3), with R
-       = ceil(2^(VL_W + 3) / NF) from a constant table, which is exact for
-       every i below 2^VL_W
+     - each sum split by NF into whole segments and a field, by one compare
+       and subtract per quotient bit. The first and last segment of the
+       item and the fault segment are the slot's segment plus the whole
+       segments, and the step to field 0 of the first and of the partial
+       segment is the step less its field
    * - setup
-     - flat offset of the first step, and whether the item ends inside a
+     - step of the first entry, and whether the item ends inside a
        segment
    * - steps
      - for every field, one sub-item per eight complete segments, then one
        step that copies the fields of a trailing incomplete segment into the
        hold buffer. E1 selects the entries of a step, E2 gathers, packs and
        rotates them through the shared gather
+
+A step is at most 64 elements for a byte map and below eight for an element
+map, and a field is below NF, so a sum is at most 71 and its quotient has
+at most six bits. Entry i of a step lies i x NF elements past the step to
+field f of its first segment, which is the step to field 0 plus f, and the
+next eight segments of the field start eight times NF elements later.
 
 The hold buffer keeps at most NF - 1 fields (56 bytes). Its fields are
 written together with the rest of their segment when the item that completes
@@ -612,17 +659,22 @@ and for indexed ops.
        first and last element
    * - ``sq_sig``
      - the signature bit of every live request before the first fault
-   * - ``sq_fault``, ``sq_cause``, ``sq_kelem``, ``sq_tval``
+   * - ``sq_fault``, ``sq_cause``, ``sq_tval``
      - the first FAULT result. Later results of the op are ignored
    * - ``sq_kseg``
-     - ``sq_kelem`` / NFIELDS for a segment op, formed by a serial division
-       of one quotient bit per cycle while the entry is at the head and
-       before pass 2 is offered
+     - ``p1_seg`` of the first FAULT result, the segment of the request's
+       first element. That element is the faulting one, because a request
+       starts at its faulting element and a run never spans a page. For a
+       non-segment op it is the element
+
+A result whose ``p1_seg`` is not below evl is the END of a pass and carries
+no line. Pass 2 of a store that faulted in pass 1 runs up to ``sq_kseg``.
 
 The load start gate compares virtual ranges only for unit-stride,
-fault-only-first, whole-register and mask loads (``lq_known``). Strided and
-indexed loads take no range and rely on the signature check in the TLB,
-which every load request passes.
+fault-only-first, whole-register and mask loads (``lq_known``). Their range
+runs from rs1 + vstart x NF x EB to rs1 + evl x NF x EB, formed once at
+decode by a shift-add. Strided and indexed loads take no range and rely on
+the signature check in the TLB, which every load request passes.
 
 Store buffer
 ------------

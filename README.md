@@ -130,7 +130,7 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and lowered the server line-aligned stream from 98.0% to 95.8% of the port (24 more cycles in its window). The cause of the second has not been traced. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
 - `dvl_tlb.v` is 1,116 lines, beyond the house guideline of about 600 lines of logic, and `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
-- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head and the op queue's order. No proof covers agen, tlb, stb or ldal, the op queue proof leaves out the completion port, the range and signature checks and the divider, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
+- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head and the op queue's order. No proof covers agen, tlb, stb or ldal, the op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
 - The cover point `xlate stale_read` of `make coverage` is promised by no test and reached by two of its four `random_xlate` runs (edge 312 and x_small 314), so a change of TLB timing can leave it unreached. `make coverage` took 24.5 minutes with eight jobs on an eight-core machine shared with other work, most of it in the server build.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
 
