@@ -20,10 +20,10 @@ dvl_ldal_word.v
 dvl_ldal_gather.v
 dvl_ldal_seg.v
 dvl_skid.v
-dvl_stb_map.v
-dvl_stb_seg.v
-dvl_stb_join.v
-dvl_stb_line.v
+dvl_stb_rows.v
+dvl_stb_burst.v
+dvl_stb_asm.v
+dvl_stb_elem.v
 dvl_stb.v
 dvl_axi.v
 dvl_tlb_array.v

@@ -22,12 +22,16 @@ module dvl_stb_checker #(
 ) (
     clk,
     rst,
-    s_flush_valid,
     sth_valid,
     sth_age,
     sth_committed,
     sth_mode,
     sth_nf,
+    sth_eew,
+    sth_emul,
+    sth_vs3,
+    sth_vhi,
+    s_flush_valid,
     sp_valid,
     sp_ready,
     sp_age,
@@ -37,9 +41,13 @@ module dvl_stb_checker #(
     sp_ni,
     sp_last,
     sp_elem,
+    sp_seg,
+    sp_field,
     sp_ofs,
     sp_map,
     sp_count,
+    sp_eew,
+    sp_emap,
     sp_vaddr,
     m_lrdd_valid,
     m_lrdd_ready,
@@ -49,7 +57,7 @@ module dvl_stb_checker #(
     st_aw_valid,
     st_aw_ready,
     st_aw_addr,
-    st_aw_two,
+    st_aw_len,
     st_aw_single,
     st_aw_size,
     st_w_valid,
@@ -59,6 +67,10 @@ module dvl_stb_checker #(
     st_b_valid,
     st_b_ready,
     st_b_err,
+    st_wdone_valid,
+    st_wdone_page,
+    st_wdone_first,
+    st_wdone_last,
     st_cpl_valid,
     st_cpl_ready,
     st_cpl_age,
@@ -66,54 +78,40 @@ module dvl_stb_checker #(
     st_cpl_cause,
     st_cpl_vstart,
     st_cpl_tval,
-    lb_age,
-    lb_ni,
-    lb_elem,
-    lb_cur_elem,
-    sp_emap,
-    sth_vs3,
-    sth_emul,
-    gat_valid_reg,
-    gat_seg_reg,
-    sp_eew,
-    in_strb,
-    in_ent_valid,
-    sth_eew,
+    op_valid_reg,
+    op_age_reg,
+    op_elem_reg,
     sp_take,
-    gat_merge,
-    merge_strb,
-    merge_hi,
-    lb_map,
-    lb_map_hi,
-    gat_rest,
-    seg_field,
-    rd_out_reg,
-    gat_move,
-    gat_cut,
-    move_two,
-    tail_any,
-    head_any,
-    tail_index,
-    tail_ofs,
-    tail_count,
-    tail_index_reg,
-    tail_ofs_reg,
-    tail_count_reg
+    aw_tval,
+    rows_held,
+    join_check,
+    join_bytes,
+    join_claims,
+    split_new,
+    split_fields,
+    split_first,
+    split_page_start
 );
 
   `include "dvl_params.vh"
 
-  localparam NWIN = 64 / ROW_BYTES + 1;
-  localparam RD_W = $clog2(NWIN + 1);
+  localparam PB_LOG = $clog2(AXI_DATA_W / 8);
+  localparam WIN_ROWS = (AXI_DATA_W / 8 >= 8 * NLANES) ? AXI_DATA_W / 64 / NLANES + 1 : 2;
+  localparam ROW_DEPTH = 1 << $clog2(WIN_ROWS + 2);
+  localparam CNT_W = $clog2(ROW_DEPTH) + 1;
 
   input clk;
   input rst;
-  input s_flush_valid;
   input sth_valid;
   input [AGE_W-1:0] sth_age;
   input sth_committed;
   input [`DVL_MODE_W-1:0] sth_mode;
   input [2:0] sth_nf;
+  input [1:0] sth_eew;
+  input [1:0] sth_emul;
+  input [PREG_W-1:0] sth_vs3;
+  input [63:0] sth_vhi;
+  input s_flush_valid;
   input sp_valid;
   input sp_ready;
   input [AGE_W-1:0] sp_age;
@@ -123,9 +121,13 @@ module dvl_stb_checker #(
   input sp_ni;
   input sp_last;
   input [VL_W-1:0] sp_elem;
+  input [VL_W-1:0] sp_seg;
+  input [2:0] sp_field;
   input [5:0] sp_ofs;
   input [MAP_W-1:0] sp_map;
   input [COUNT_W-1:0] sp_count;
+  input [1:0] sp_eew;
+  input sp_emap;
   input [63:0] sp_vaddr;
   input m_lrdd_valid;
   input m_lrdd_ready;
@@ -135,7 +137,7 @@ module dvl_stb_checker #(
   input st_aw_valid;
   input st_aw_ready;
   input [PA_W-1:0] st_aw_addr;
-  input st_aw_two;
+  input [7:0] st_aw_len;
   input st_aw_single;
   input [2:0] st_aw_size;
   input st_w_valid;
@@ -145,6 +147,10 @@ module dvl_stb_checker #(
   input st_b_valid;
   input st_b_ready;
   input st_b_err;
+  input st_wdone_valid;
+  input [PA_W-13:0] st_wdone_page;
+  input [5:0] st_wdone_first;
+  input [5:0] st_wdone_last;
   input st_cpl_valid;
   input st_cpl_ready;
   input [AGE_W-1:0] st_cpl_age;
@@ -152,46 +158,26 @@ module dvl_stb_checker #(
   input [`DVL_CAUSE_W-1:0] st_cpl_cause;
   input [VL_W-1:0] st_cpl_vstart;
   input [63:0] st_cpl_tval;
-  input [AGE_W-1:0] lb_age;
-  input lb_ni;
-  input [VL_W-1:0] lb_elem;
-  input [VL_W-1:0] lb_cur_elem;
-  input sp_emap;
-  input [PREG_W-1:0] sth_vs3;
-  input [1:0] sth_emul;
-  input gat_valid_reg;
-  input gat_seg_reg;
-  input [1:0] sp_eew;
-  input [63:0] in_strb;
-  input [RUN_MAX-1:0] in_ent_valid;
-  input [1:0] sth_eew;
+  input op_valid_reg;
+  input [AGE_W-1:0] op_age_reg;
+  input op_elem_reg;
   input sp_take;
-  input gat_merge;
-  input [63:0] merge_strb;
-  input merge_hi;
-  input [MAP_W-1:0] lb_map;
-  input [63:0] lb_map_hi;
-  input gat_rest;
-  input [2:0] seg_field;
-  input [RD_W-1:0] rd_out_reg;
-  input gat_move;
-  input gat_cut;
-  input move_two;
-  input tail_any;
-  input head_any;
-  input [2:0] tail_index;
-  input [5:0] tail_ofs;
-  input [5:0] tail_count;
-  input [2:0] tail_index_reg;
-  input [5:0] tail_ofs_reg;
-  input [5:0] tail_count_reg;
+  input [63:0] aw_tval;
+  input [CNT_W-1:0] rows_held;
+  input join_check;
+  input [63:0] join_bytes;
+  input [63:0] join_claims;
+  input split_new;
+  input [RUN_MAX*3-1:0] split_fields;
+  input [RUN_MAX-1:0] split_first;
+  input split_page_start;
 
   // handshake stability
   sp_stable :
   assert property (@(posedge clk) disable iff (rst)
       sp_valid && !sp_ready && !s_flush_valid |=> sp_valid && $stable(
-      {sp_age, sp_fill, sp_cause,
-      sp_line, sp_ni, sp_last, sp_elem, sp_ofs, sp_map, sp_count, sp_vaddr}
+      {sp_age, sp_fill, sp_cause, sp_line, sp_ni, sp_last, sp_elem, sp_seg, sp_field, sp_ofs,
+      sp_map, sp_count, sp_vaddr}
   ));
 
   lrdd_stable :
@@ -202,9 +188,8 @@ module dvl_stb_checker #(
 
   aw_stable :
   assert property (@(posedge clk) disable iff (rst)
-      st_aw_valid && !st_aw_ready |=> st_aw_valid
-      && $stable(
-      {st_aw_addr, st_aw_two, st_aw_single, st_aw_size}
+      st_aw_valid && !st_aw_ready |=> st_aw_valid && $stable(
+      {st_aw_addr, st_aw_len, st_aw_single, st_aw_size}
   ));
 
   w_stable :
@@ -225,10 +210,14 @@ module dvl_stb_checker #(
       {st_cpl_age, st_cpl_status, st_cpl_cause, st_cpl_vstart, st_cpl_tval}
   ));
 
-  // commit gate and head order
+  // nothing reaches the write channels before commit, and only for the oldest store
   aw_committed :
   assert property (@(posedge clk) disable iff (rst)
-      st_aw_valid |-> sth_valid && sth_committed && lb_age == sth_age);
+      st_aw_valid |-> sth_valid && sth_committed && op_valid_reg && op_age_reg == sth_age);
+
+  w_committed :
+  assert property (@(posedge clk) disable iff (rst)
+      st_w_valid |-> sth_valid && sth_committed && op_valid_reg && op_age_reg == sth_age);
 
   cpl_head :
   assert property (@(posedge clk) disable iff (rst)
@@ -240,7 +229,7 @@ module dvl_stb_checker #(
       st_cpl_valid && st_cpl_status == `DVL_CPL_OK |-> st_cpl_cause == '0 && st_cpl_vstart == '0
       && st_cpl_tval == '0);
 
-  // pass-2 lines the unit handles today
+  // pass-2 lines the unit handles
   sp_no_dead :
   assert property (@(posedge clk) disable iff (rst) sp_valid |-> sp_fill != `DVL_FILL_DEAD);
 
@@ -249,23 +238,6 @@ module dvl_stb_checker #(
       sp_valid && sp_fill == `DVL_FILL_LIVE && sth_valid && sp_age == sth_age
       |-> sp_map != {MAP_W{1'b0}} && sth_mode != `DVL_MODE_FF);
 
-  // a segment line reads rows only from the field groups of its op
-  seg_rows_in_group :
-  assert property (@(posedge clk) disable iff (rst)
-      m_lrdd_valid && gat_valid_reg && gat_seg_reg
-      |-> int'(PREG_W'(m_lrdd_preg - sth_vs3)) < ((int'(sth_nf) + 1) << sth_emul));
-
-  // a run never writes a byte twice, so every valid entry owns its own element slot
-  function automatic int count_ones(input logic [63:0] bits);
-    count_ones = 0;
-    for (int k = 0; k < 64; k++) count_ones += int'(bits[k]);
-  endfunction
-
-  run_disjoint :
-  assert property (@(posedge clk) disable iff (rst)
-      sp_take && sp_emap && sp_fill == `DVL_FILL_LIVE
-      |-> count_ones(in_strb) == (count_ones({56'd0, in_ent_valid}) << sp_eew));
-
   // outside segment ops the line format follows the mode, and the element width is the op's
   sp_format :
   assert property (@(posedge clk) disable iff (rst)
@@ -273,80 +245,184 @@ module dvl_stb_checker #(
       |-> sp_eew == sth_eew && sp_emap == (sth_mode == `DVL_MODE_STRIDE
       || sth_mode == `DVL_MODE_IDXU || sth_mode == `DVL_MODE_IDXO));
 
-  // elements join a transaction only where they write none of the bytes of their line in it
-  merge_disjoint :
+  // rows are read only from the register groups of the op
+  rows_in_group :
   assert property (@(posedge clk) disable iff (rst)
-      gat_merge |-> merge_strb != 64'd0
-      && (merge_strb & (merge_hi ? lb_map_hi : lb_map)) == 64'd0);
+      m_lrdd_valid && op_valid_reg
+      |-> int'(PREG_W'(m_lrdd_preg - sth_vs3)) < ((int'(sth_nf) + 1) << sth_emul));
 
-  // a segment joins whole, so the rest of a split segment run starts at a segment
-  seg_rest_whole :
+  // the entries of an element run never share a byte
+  function automatic int count_ones(input logic [63:0] bits);
+    count_ones = 0;
+    for (int k = 0; k < 64; k++) count_ones += int'(bits[k]);
+  endfunction
+
+  function automatic logic [63:0] entry_bytes(input logic [MAP_W-1:0] map, input int count,
+                                              input logic [1:0] eew);
+    entry_bytes = '0;
+    for (int k = 0; k < RUN_MAX; k++)
+    if (map[k*7+6] && k < count) entry_bytes |= ((64'd1 << (1 << eew)) - 1) << map[k*7+:6];
+  endfunction
+
+  function automatic int entry_count(input logic [MAP_W-1:0] map, input int count);
+    entry_count = 0;
+    for (int k = 0; k < RUN_MAX; k++) if (map[k*7+6] && k < count) entry_count++;
+  endfunction
+
+  run_disjoint :
   assert property (@(posedge clk) disable iff (rst)
-      gat_rest && gat_seg_reg |=> seg_field == 3'd0);
+      sp_take && sp_emap && sp_fill == `DVL_FILL_LIVE
+      |-> count_ones(entry_bytes(sp_map, int'(sp_count), sp_eew))
+      == (entry_count(sp_map, int'(sp_count)) << sp_eew));
 
-  // the move into the line buffer takes the straddle flags and the tail start as registered a
-  // cycle before, so they must still describe the run when it moves
-  straddle_settled :
+  // elements join a transaction only where they write none of its bytes
+  join_disjoint :
+  assert property (@(posedge clk) disable iff (rst) join_check |-> (join_bytes & join_claims) == '0);
+
+  // a segment joins whole, so a new transaction starts at a first field, except for the second
+  // part of a segment that runs into the next page
+  function automatic logic [2:0] field_at(input logic [RUN_MAX*3-1:0] fields,
+                                          input logic [RUN_MAX-1:0] hot);
+    field_at = '0;
+    for (int k = 0; k < RUN_MAX; k++) if (hot[k]) field_at = fields[k*3+:3];
+  endfunction
+
+  split_whole :
   assert property (@(posedge clk) disable iff (rst)
-      gat_move |-> gat_cut == (tail_any && head_any) && move_two == (tail_any && !head_any)
-      && (!gat_cut || {tail_index_reg, tail_ofs_reg, tail_count_reg}
-      == {tail_index, tail_ofs, tail_count}));
+      split_new && !split_page_start |-> field_at(split_fields, split_first) == 3'd0);
 
-  // transaction shapes: a line burst from the line start, or one aligned element
+  // transaction shapes: a single element at its own address, or beats of the port size that stay
+  // inside one page and one run of 256 beats; element transactions are one or two whole lines
+  wire [PA_W-1:0] aw_beat = st_aw_addr >> PB_LOG;
+  wire [PA_W-1:0] aw_beat_last = aw_beat + PA_W'(st_aw_len);
+
   aw_shape :
   assert property (@(posedge clk) disable iff (rst)
-      st_aw_valid |-> (st_aw_single ? !st_aw_two && (st_aw_addr & ((PA_W'(1) << st_aw_size) - 1)) == '0
-      : st_aw_size == AXI_SIZE[2:0] && st_aw_addr[5:0] == 6'd0
-      && !(st_aw_two && st_aw_addr[11:6] == 6'h3f)));
+      st_aw_valid |-> (st_aw_single ? st_aw_len == 8'd0
+      && (st_aw_addr & ((PA_W'(1) << st_aw_size) - 1)) == '0
+      : st_aw_size == AXI_SIZE[2:0] && st_aw_addr[PB_LOG-1:0] == '0
+      && aw_beat[PA_W-1:12-PB_LOG] == aw_beat_last[PA_W-1:12-PB_LOG]
+      && aw_beat[PA_W-1:8] == aw_beat_last[PA_W-1:8]));
 
-  // one write transaction, and its beats match its burst
-  integer txn_open;
-  integer beats_expected;
-  integer beats_seen;
-  integer reads_open;
-  logic order_valid;
-  logic [AGE_W-1:0] order_age;
-  logic [VL_W-1:0] order_elem;
-  wire [VL_W-1:0] aw_elem = lb_ni ? lb_cur_elem : lb_elem;
+  aw_element_shape :
+  assert property (@(posedge clk) disable iff (rst)
+      st_aw_valid && op_elem_reg && !st_aw_single
+      |-> st_aw_addr[5:0] == 6'd0 && (st_aw_len == 8'(BEATS - 1)
+      || st_aw_len == 8'(2 * BEATS - 1) && st_aw_addr[11:6] != 6'h3f));
+
+  // one transaction at a time: its aw, then exactly its beats, then its response. the next aw
+  // follows an okay response, and after an error none comes until the store has completed
+  logic txn_open;
+  logic err_held;
+  int beats_expected;
+  int beats_seen;
+  logic [PA_W-1:0] txn_addr;
+  logic [7:0] txn_len;
+  logic txn_single;
+
+  aw_one_open :
+  assert property (@(posedge clk) disable iff (rst) st_aw_valid |-> !txn_open && !err_held);
+
+  w_after_own_aw :
+  assert property (@(posedge clk) disable iff (rst)
+      st_w_valid |-> txn_open && beats_seen < beats_expected);
+
+  b_after_beats :
+  assert property (@(posedge clk) disable iff (rst)
+      st_b_valid |-> txn_open && beats_seen == beats_expected);
+
+  // the response names the page and the lines of its transaction
+  wire [PA_W-1:0] txn_end = txn_single ? txn_addr : txn_addr + ((PA_W'(txn_len) + 1) << PB_LOG) - 1;
+
+  wdone_lines :
+  assert property (@(posedge clk) disable iff (rst)
+      st_wdone_valid |-> st_wdone_page == txn_addr[PA_W-1:12] && st_wdone_first == txn_addr[11:6]
+      && st_wdone_last == txn_end[11:6]);
 
   always @(posedge clk) begin
     if (rst) begin
-      txn_open <= 0;
-      order_valid <= 1'b0;
+      txn_open <= 1'b0;
+      err_held <= 1'b0;
       beats_expected <= 0;
       beats_seen <= 0;
-      reads_open <= 0;
     end else begin
-      if (st_aw_valid) aw_single_txn : assert (txn_open == 0);
-      if (st_b_valid) b_after_aw : assert (txn_open == 1);
-      if (st_w_valid) w_in_burst : assert (txn_open == 1 && beats_seen < beats_expected);
-      if (st_b_valid && st_b_ready) b_after_beats : assert (beats_seen == beats_expected);
-
-      // transactions of one op start at increasing elements, so a byte written twice is written
-      // again only by a later element
-      if (st_aw_valid && order_valid && order_age == lb_age)
-        aw_element_order : assert (aw_elem > order_elem);
-      if (st_cpl_valid && st_cpl_ready) order_valid <= 1'b0;
-      else if (st_aw_valid && st_aw_ready) begin
-        order_valid <= 1'b1;
-        order_age <= lb_age;
-        order_elem <= aw_elem;
-      end
-
       if (st_aw_valid && st_aw_ready) begin
-        txn_open <= txn_open + 1;
+        txn_open <= 1'b1;
         beats_seen <= 0;
-        beats_expected <= st_aw_single ? 1 : st_aw_two ? 2 * BEATS : BEATS;
+        beats_expected <= int'(st_aw_len) + 1;
+        txn_addr <= st_aw_addr;
+        txn_len <= st_aw_len;
+        txn_single <= st_aw_single;
       end else if (st_b_valid && st_b_ready) begin
-        txn_open <= txn_open - 1;
+        txn_open <= 1'b0;
       end
       if (st_w_valid && st_w_ready) beats_seen <= beats_seen + 1;
-
-      // port d reads in flight never exceed the row buffer
-      if (m_lrdd_rvalid) rsp_after_req : assert (reads_open > 0);
-      lrdd_bound : assert (reads_open <= NWIN && int'(rd_out_reg) <= NWIN);
-      reads_open <= reads_open + ((m_lrdd_valid && m_lrdd_ready) ? 1 : 0) - (m_lrdd_rvalid ? 1 : 0);
+      if (st_b_valid && st_b_ready && st_b_err) err_held <= 1'b1;
+      else if (st_cpl_valid && st_cpl_ready) err_held <= 1'b0;
     end
+  end
+
+  // the bytes of a contiguous store leave once and in address order, between its first active
+  // byte and its last
+  logic [63:0] beat_va;
+  logic [63:0] byte_floor;
+  logic floor_valid;
+  logic [AGE_W-1:0] floor_age;
+  logic [63:0] strobe_lo;
+  logic [63:0] strobe_hi;
+  logic strobe_any;
+
+  always_comb begin
+    strobe_any = 1'b0;
+    strobe_lo = '0;
+    strobe_hi = '0;
+    for (int k = AXI_DATA_W / 8 - 1; k >= 0; k--) begin
+      if (st_w_strb[k]) begin
+        strobe_lo  = beat_va + 64'(k);
+        strobe_any = 1'b1;
+      end
+    end
+    for (int k = 0; k < AXI_DATA_W / 8; k++) if (st_w_strb[k]) strobe_hi = beat_va + 64'(k);
+  end
+
+  contiguous_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+      st_w_valid && st_w_ready && strobe_any && !op_elem_reg && floor_valid && floor_age == op_age_reg
+      |-> strobe_lo > byte_floor);
+
+  contiguous_in_range :
+  assert property (@(posedge clk) disable iff (rst)
+      st_w_valid && st_w_ready && strobe_any && !op_elem_reg |-> strobe_hi <= sth_vhi);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      floor_valid <= 1'b0;
+    end else begin
+      if (st_aw_valid && st_aw_ready)
+        beat_va <= {aw_tval[63:12], st_aw_addr[11:PB_LOG], PB_LOG'(0)};
+      else if (st_w_valid && st_w_ready) beat_va <= beat_va + 64'(AXI_DATA_W / 8);
+      if (st_cpl_valid && st_cpl_ready) begin
+        floor_valid <= 1'b0;
+      end else if (st_w_valid && st_w_ready && strobe_any && !op_elem_reg) begin
+        floor_valid <= 1'b1;
+        floor_age <= op_age_reg;
+        byte_floor <= strobe_hi;
+      end
+    end
+  end
+
+  // port d reads in flight never exceed the row buffer
+  int reads_open;
+
+  lrdd_bound :
+  assert property (@(posedge clk) disable iff (rst) reads_open <= ROW_DEPTH && int'(rows_held) <= ROW_DEPTH);
+
+  rsp_after_req :
+  assert property (@(posedge clk) disable iff (rst) m_lrdd_rvalid |-> reads_open > 0);
+
+  always @(posedge clk) begin
+    if (rst) reads_open <= 0;
+    else reads_open <= reads_open + ((m_lrdd_valid && m_lrdd_ready) ? 1 : 0) - (m_lrdd_rvalid ? 1 : 0);
   end
 
 endmodule
@@ -372,13 +448,12 @@ bind dvl_stb dvl_stb_checker #(
     .SIG_W(SIG_W)
 ) u_stb_checker (
     .*,
-    .gat_cut(u_join.gat_cut),
-    .tail_any(u_join.tail_any),
-    .head_any(u_join.head_any),
-    .tail_index(u_join.tail_index),
-    .tail_ofs(u_join.tail_ofs),
-    .tail_count(u_join.tail_count),
-    .tail_index_reg(u_join.tail_index_reg),
-    .tail_ofs_reg(u_join.tail_ofs_reg),
-    .tail_count_reg(u_join.tail_count_reg)
+    .rows_held(u_rows.out_reg + u_rows.drop_reg),
+    .join_check(u_elem.decide && u_elem.open_any && !u_elem.dr_ni_reg),
+    .join_bytes(u_elem.alpha_bytes),
+    .join_claims(u_elem.open_next ? u_elem.open_hi : u_elem.open_lo),
+    .split_new(u_elem.seg_alloc),
+    .split_fields(u_elem.dr_field_reg),
+    .split_first(u_elem.fail_first),
+    .split_page_start(u_elem.dr_vline_reg[5:0] == 6'd0)
 );
