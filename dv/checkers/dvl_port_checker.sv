@@ -213,19 +213,24 @@ module dvl_port_checker #(
     !$stable({csr_satp_mode, csr_asid, csr_priv, csr_sum, csr_mxr}) |-> $past(idle) || $past(rst))
   else $error("translation inputs changed while the unit was busy");
 
-  // burst shapes: a whole line, two lines for a store, or one element
+  // burst shapes: a whole line for a read, a burst in one page for a store, or one element
   a_ar_shape : assert property (@(posedge clk) disable iff (rst)
     m_axi_arvalid |-> m_axi_arburst == 2'b01 &&
         ((m_axi_arsize == 3'(PORT_SIZE) && m_axi_arlen == 8'(BEATS - 1) && m_axi_araddr[5:0] == 6'd0) ||
          (m_axi_arlen == 8'd0 && m_axi_arsize <= 3'd3)))
   else $error("read burst is neither a line nor one element");
 
+  // a store burst of port-wide beats from a port-aligned address stays in its 4 KB page
+  function automatic bit aw_in_page(input [PA_W-1:0] addr, input [7:0] len);
+    return int'(addr[11:0]) + (int'(len) + 1) * (AXI_DATA_W / 8) <= 4096;
+  endfunction
+
   a_aw_shape : assert property (@(posedge clk) disable iff (rst)
     m_axi_awvalid |-> m_axi_awburst == 2'b01 && m_axi_awid == '0 &&
-        ((m_axi_awsize == 3'(PORT_SIZE) && m_axi_awaddr[5:0] == 6'd0 &&
-          (m_axi_awlen == 8'(BEATS - 1) || m_axi_awlen == 8'(2 * BEATS - 1))) ||
-         (m_axi_awlen == 8'd0 && m_axi_awsize <= 3'd3)))
-  else $error("write burst is neither one or two lines nor one element");
+        ((m_axi_awsize == 3'(PORT_SIZE) && (m_axi_awaddr & PA_W'(AXI_DATA_W / 8 - 1)) == '0 &&
+          aw_in_page(m_axi_awaddr, m_axi_awlen)) ||
+         (m_axi_awlen == 8'd0 && m_axi_awsize <= 3'd3 && (m_axi_awaddr & ((PA_W'(1) << m_axi_awsize) - 1)) == '0)))
+  else $error("write is neither a port-aligned burst inside one page nor one element");
 
   // attributes: cacheable lines, device elements, privileged when not in u mode
   a_ar_attr : assert property (@(posedge clk) disable iff (rst)
@@ -234,11 +239,14 @@ module dvl_port_checker #(
         m_axi_arcache == (m_axi_arlen == 8'(BEATS - 1) && m_axi_arsize == 3'(PORT_SIZE) ? 4'b0011 : 4'b0000))
   else $error("read attributes differ from the specification");
 
+  // a single beat of the port's width may be a burst or an element, and only the address monitor
+  // tells them apart
   a_aw_attr : assert property (@(posedge clk) disable iff (rst)
     m_axi_awvalid |-> !m_axi_awlock && m_axi_awqos == 4'd0 &&
         m_axi_awprot == {2'b00, csr_priv != 2'd0} &&
-        m_axi_awcache == (m_axi_awsize == 3'(PORT_SIZE) && m_axi_awlen != 8'd0 ? 4'b0011 :
-                          m_axi_awsize == 3'(PORT_SIZE) && BEATS == 1 ? 4'b0011 : 4'b0000))
+        (m_axi_awsize != 3'(PORT_SIZE) ? m_axi_awcache == 4'b0000 :
+         m_axi_awlen != 8'd0 ? m_axi_awcache == 4'b0011 :
+         m_axi_awcache == 4'b0011 || m_axi_awcache == 4'b0000))
   else $error("write attributes differ from the specification");
 
   // outstanding reads, writes and walks

@@ -308,15 +308,23 @@ module dvl_tb_top
     end
   endtask
 
+  function automatic bit reset_moment();
+    if (env.knobs.reset_mid_burst) return env.w_burst_open;
+    return env.walks_outstanding > 0;
+  endfunction
+
   task automatic reset_in_traffic();
-    while (!(env.walks_outstanding > 0 && longint'(cycle) >= env.knobs.reset_min_cycle)) begin
+    while (!(reset_moment() && longint'(cycle) >= env.knobs.reset_min_cycle)) begin
       @(posedge clk);
       if (done || longint'(cycle) > env.knobs.reset_min_cycle + 20000) begin
-        env.fail("reset_mid: no walk was outstanding while the program ran");
+        env.fail($sformatf("%s: no %s while the program ran", test_name,
+                           env.knobs.reset_mid_burst ? "write burst was part-way through its beats" :
+                                                       "walk was outstanding"));
         return;
       end
     end
-    $display("cycle %0d: reset with %0d walks outstanding", cycle, env.walks_outstanding);
+    $display("cycle %0d: reset with %0d walks outstanding and %0d W beats taken of an open burst", cycle,
+             env.walks_outstanding, env.w_burst_open ? u_mem.w_data.size() : 0);
     env.issue_hold = 1;
     env.reset_epoch++;
     rst <= 1;

@@ -52,12 +52,17 @@ class dvl_knobs;
   // when set, every read returns its first beat this many cycles after AR and every write its B this many
   // cycles after the last W beat, with no stall on any channel
   int fixed_latency = 0;
+  // AWREADY stays low until WVALID has been seen for the next transaction, as AXI lets a slave do
+  bit aw_wait_w = 0;
 
   // lanes
   int lane_rd_ready_pct = 100;
   int lane_lat_min = 1;
   int lane_lat_max = 4;
   int lwr_ready_pct = 100;
+  // port d alone, when not negative
+  int lrdd_ready_pct = -1;
+  int lrdd_lat_max = -1;
 
   // walker
   int ptw_ready_pct = 100;
@@ -78,6 +83,8 @@ class dvl_knobs;
   longint max_cycles = 400000;
   longint stall_limit = 20000;
   bit reset_mid = 0;
+  // the mid-run reset waits for a write burst part-way through its beats instead of an outstanding walk
+  bit reset_mid_burst = 0;
   longint reset_min_cycle = 200;
   int reset_cycles = 4;
 
@@ -123,6 +130,7 @@ typedef enum int {
   EV_COMMIT,
   EV_NI_ACCESS,
   EV_AXI_AW,
+  EV_AXI_WDATA,
   EV_WALK_RSP,
   EV_SFENCE,
   EV_WALK_REQ,
@@ -147,6 +155,8 @@ class dvl_event;
   int size;
   bit [3:0] cache;
   bit write;
+  // WSTRB of every beat of a write transaction, lane by lane
+  bit strobe[$];
 endclass
 
 class dvl_flight;
@@ -175,6 +185,9 @@ class dvl_op_item;
   bit flush_on_stall;
   // with flush_on_stall, the flush also comes once a stale walk is in flight
   bit flush_on_walk;
+  // when above 0, the op is held uncommitted and flushed this many cycles after its dispatch; the copy
+  // sent again after the flush is an ordinary op
+  int flush_after;
 
   // csr step
   bit [3:0] satp_mode;
@@ -460,6 +473,7 @@ class dvl_env;
   int traps;
   int trims;
   int random_flushes;
+  int timed_flushes;
   int apb_writes;
 
   // translation seen at the walker and issue ports: leaves by level, walks that failed, sv48 walks,
@@ -540,6 +554,14 @@ class dvl_env;
   longint reads_open_sum;
   int reads_open_max;
 
+  // write side: transactions whose first W beat came ahead of their AW, cycles of a burst part-way
+  // through in which no beat was offered or an offered one waited for WREADY, and whether a burst is
+  // part-way through now
+  int w_ahead_of_aw;
+  longint w_gap_cycles;
+  longint w_stall_cycles;
+  bit w_burst_open;
+
   function new(dvl_cfg cfg, u64_t seed);
     this.cfg = cfg;
     this.seed = seed;
@@ -564,7 +586,7 @@ class dvl_env;
         EV_COMMIT: $display("trace %0d commit age=%0d", e.cycle, e.age);
         EV_CPL: $display("trace %0d complete %s", e.cycle, e.cpl.sprint());
         EV_AXI_READ: $display("trace %0d ar addr=%h id=%0d", e.cycle, e.pa, e.id);
-        EV_AXI_AW: $display("trace %0d aw addr=%h len=%0d", e.cycle, e.pa, e.len);
+        EV_AXI_AW: $display("trace %0d aw addr=%h len=%0d size=%0d cache=%b", e.cycle, e.pa, e.len, e.size, e.cache);
         EV_WALK_REQ: $display("trace %0d walk slot=%0d vpn=%h", e.cycle, e.id, e.pa);
         EV_WALK_RSP: $display("trace %0d walk done slot=%0d status=%0d pte=%h level=%0d", e.cycle, e.id, e.size,
                               e.data, e.len);
@@ -608,6 +630,7 @@ class dvl_env;
       end
       EV_NI_ACCESS: ni.on_access(e);
       EV_AXI_AW: addr.on_write(e.pa, e.len, e.size, e.cache, e.cycle);
+      EV_AXI_WDATA: addr.on_wdata(e.pa, e.len, e.size, e.strobe, e.cycle);
       EV_WALK_REQ: addr.on_walk_request(e.id, e.pa, 16'(e.data));
       EV_WALK_RSP: addr.on_walk_response(e.id, 2'(e.size), e.data, e.len);
       EV_SFENCE: addr.on_sfence(e.write, e.pa, e.be[0], 16'(e.id));

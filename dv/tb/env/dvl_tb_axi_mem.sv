@@ -8,6 +8,7 @@ module dvl_tb_axi_mem
     input clk,
     input rst,
     input [63:0] cycle,
+    input idle,
 
     input                   m_axi_awvalid,
     output                  m_axi_awready,
@@ -71,6 +72,10 @@ module dvl_tb_axi_mem
   int b_id[$];
   bit [1:0] b_resp[$];
   longint b_due[$];
+  // WVALID seen since the last AW handshake, and beats taken ahead of their AW
+  bit w_seen;
+  int w_early;
+  bit orphans_reported;
 
   assign m_axi_arready = arready_r && !rst;
   assign m_axi_rvalid = rvalid_r && !rst;
@@ -96,6 +101,10 @@ module dvl_tb_axi_mem
     b_id.delete();
     b_resp.delete();
     b_due.delete();
+    w_seen = 0;
+    w_early = 0;
+    orphans_reported = 0;
+    env.w_burst_open = 0;
   endfunction
 
   function automatic void post(dvl_event_kind_e kind, u64_t pa, int id, bit [7:0] data);
@@ -274,6 +283,14 @@ module dvl_tb_axi_mem
     end
   endfunction
 
+  // beats still owed to the AWs taken so far
+  function automatic int beats_owed();
+    int owed;
+    owed = -w_data.size();
+    foreach (aw_len[n]) owed += aw_len[n] + 1;
+    return owed;
+  endfunction
+
   // writes: a burst is performed when its last beat arrives, and not at all on an error
   function automatic void perform_write();
     u64_t addr;
@@ -286,10 +303,17 @@ module dvl_tb_axi_mem
     bit [AXI_DATA_W-1:0] data;
     bit [AXI_DATA_W/8-1:0] strb;
     bit last;
+    dvl_event e;
     addr = aw_addr.pop_front();
     len = aw_len.pop_front();
     size = aw_size.pop_front();
     b_id.push_back(aw_id.pop_front());
+    e = new();
+    e.kind = EV_AXI_WDATA;
+    e.cycle = longint'(cycle);
+    e.pa = addr;
+    e.len = len;
+    e.size = size;
     resp = 2'b00;
     for (int beat = 0; beat <= len; beat++) begin
       a = beat_addr(addr, size, beat);
@@ -306,6 +330,7 @@ module dvl_tb_axi_mem
       if (last != (beat == len))
         env.fail($sformatf("cycle %0d: wlast %0d on beat %0d of %0d at %h", cycle, last, beat, len + 1, addr));
       for (int j = 0; j < BUS_BYTES; j++) begin
+        e.strobe.push_back(strb[j]);
         if (strb[j]) begin
           if (base + u64_t'(j) < lo || base + u64_t'(j) >= lo + (u64_t'(1) << size))
             env.fail($sformatf("cycle %0d: write strobe on byte lane %0d outside beat %0d at %h", cycle, j,
@@ -317,8 +342,10 @@ module dvl_tb_axi_mem
         end
       end
     end
+    env.post(e);
     if (env.knobs.stall_line_en && env.stall_hit && !env.stall_release && resp == 2'b00 &&
-        (addr >> 6) == (env.knobs.stall_line >> 6) && env.stall_release_cycle < 0)
+        (addr >> 12) == (env.knobs.stall_line >> 12) && (env.knobs.stall_line >> 6) >= (addr >> 6) &&
+        (env.knobs.stall_line >> 6) <= (beat_addr(addr, size, len) >> 6) && env.stall_release_cycle < 0)
       env.stall_release_cycle = longint'(cycle) + env.knobs.stall_release_delay;
     b_resp.push_back(resp);
     if (env.knobs.fixed_latency > 0) b_due.push_back(longint'(cycle) + env.knobs.fixed_latency);
@@ -326,18 +353,47 @@ module dvl_tb_axi_mem
     env.writes_served++;
   endfunction
 
+  // an AW the port may carry: one element at its own alignment, or beats of the full port width from a
+  // port-aligned address that stay inside their 4 KB page
+  function automatic void check_aw(u64_t addr, int len, int size);
+    if (size > $clog2(BUS_BYTES) || (addr & ((u64_t'(1) << size) - 1)) != 0)
+      env.fail($sformatf("cycle %0d: write of size %0d at %h is not aligned to its size or is wider than the port",
+                         cycle, size, addr));
+    else if (size < $clog2(BUS_BYTES) && len != 0)
+      env.fail($sformatf("cycle %0d: narrow write of size %0d at %h with %0d beats", cycle, size, addr, len + 1));
+    else if ((addr >> 12) != ((addr + (u64_t'(len) << size)) >> 12))
+      env.fail($sformatf("cycle %0d: write burst at %h of %0d beats crosses a 4 KB boundary", cycle, addr, len + 1));
+  endfunction
+
   function automatic void write_channels();
+    if (m_axi_wvalid && beats_owed() <= 0) w_seen = 1;
     if (awready_q && m_axi_awvalid) begin
       aw_id.push_back(int'(m_axi_awid));
       aw_addr.push_back(u64_t'(m_axi_awaddr));
       aw_len.push_back(int'(m_axi_awlen));
       aw_size.push_back(int'(m_axi_awsize));
+      check_aw(u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize));
       log_device(u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0, 1);
       post_address(EV_AXI_AW, u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0);
       if (m_axi_awburst != 2'b01)
         env.fail($sformatf("cycle %0d: write burst type %0d at %h", cycle, m_axi_awburst, m_axi_awaddr));
+      if (w_early > 0) env.w_ahead_of_aw++;
+      if (w_early > int'(m_axi_awlen) + 1)
+        env.fail($sformatf("cycle %0d: %0d W beats arrived ahead of an AW of %0d beats at %h", cycle, w_early,
+                           int'(m_axi_awlen) + 1, m_axi_awaddr));
+      w_early = 0;
+      w_seen = 0;
     end
+
+    // a beat no AW has asked for belongs to the next transaction, which may start only once the B of
+    // the one before has been taken
     if (wready_q && m_axi_wvalid) begin
+      if (beats_owed() <= 0) begin
+        if (b_due.size() > 0)
+          env.fail($sformatf("cycle %0d: W beat (wlast %0d) of a transaction whose AW is not known while the B of the one before is outstanding",
+                             cycle, m_axi_wlast));
+        w_early++;
+      end
       w_data.push_back(m_axi_wdata);
       w_strb.push_back(m_axi_wstrb);
       w_last.push_back(m_axi_wlast);
@@ -346,7 +402,14 @@ module dvl_tb_axi_mem
       if (env.w_first_cycle < 0) env.w_first_cycle = longint'(cycle);
       env.w_last_cycle = longint'(cycle);
     end
+
+    // gaps and stalls inside a burst: some beats in and more owed, or beats ahead of their AW
+    if (env.w_burst_open) begin
+      if (!m_axi_wvalid) env.w_gap_cycles++;
+      else if (!wready_q) env.w_stall_cycles++;
+    end
     if (aw_len.size() > 0 && w_data.size() >= aw_len[0] + 1) perform_write();
+    env.w_burst_open = w_data.size() > 0 && !w_last[$];
 
     // b
     if (bvalid_q && m_axi_bready) begin
@@ -363,6 +426,12 @@ module dvl_tb_axi_mem
         m_axi_bid <= AXI_ID_W'(b_id[0]);
         m_axi_bresp <= b_resp[0];
       end else env.b_held++;
+    end
+
+    // an idle unit has no beat waiting for its AW
+    if (idle && w_data.size() > 0 && !orphans_reported) begin
+      env.fail($sformatf("cycle %0d: idle with %0d W beats that no AW has claimed", cycle, w_data.size()));
+      orphans_reported = 1;
     end
   endfunction
 
@@ -413,6 +482,7 @@ module dvl_tb_axi_mem
           awready_q = env.rng.chance(env.knobs.aw_ready_pct);
           wready_q = env.rng.chance(env.knobs.w_ready_pct);
         end
+        if (env.knobs.aw_wait_w && !w_seen) awready_q = 0;
       end
       arready_r <= arready_q;
       rvalid_r <= rvalid_q;

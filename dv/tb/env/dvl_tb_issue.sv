@@ -506,7 +506,7 @@ module dvl_tb_issue
     int target;
     target = -1;
     foreach (flights[i]) begin
-      if (flights[i].item.flush_on_stall && !flights[i].committed) break;
+      if ((flights[i].item.flush_on_stall || flights[i].item.flush_after > 0) && !flights[i].committed) break;
       target = i;
       if (!(flights[i].completed && !flights[i].trapped)) break;
     end
@@ -747,6 +747,13 @@ module dvl_tb_issue
           withdraw();
           do_flush(flights[i].op.age[AGE_W-1:0] - 1);
           flushing = 1;
+        end
+        if (!flushing && flights[i].item.flush_after > 0 && !flights[i].completed &&
+            longint'(cycle) >= flights[i].dispatch_cycle + longint'(flights[i].item.flush_after)) begin
+          withdraw();
+          do_flush(flights[i].op.age[AGE_W-1:0] - 1);
+          flushing = 1;
+          env.timed_flushes++;
         end
       end
     end

@@ -66,9 +66,9 @@ module dvl_tb_lanes
     return data;
   endfunction
 
-  function automatic longint due_after(longint last_due);
+  function automatic longint due_after(longint last_due, int lat_max);
     longint due;
-    due = longint'(cycle) + longint'(env.rng.range(env.knobs.lane_lat_min, env.knobs.lane_lat_max));
+    due = longint'(cycle) + longint'(env.rng.range(env.knobs.lane_lat_min, lat_max));
     if (due <= last_due) due = last_due + 1;
     return due;
   endfunction
@@ -133,11 +133,12 @@ module dvl_tb_lanes
         // requests
         if (m_lrda_valid && a_ready_q) begin
           a_data_q.push_back(read_row(int'(m_lrda_preg), int'(m_lrda_row)));
-          a_due_q.push_back(due_after(a_due_q.size() > 0 ? a_due_q[$] : 0));
+          a_due_q.push_back(due_after(a_due_q.size() > 0 ? a_due_q[$] : 0, env.knobs.lane_lat_max));
         end
         if (m_lrdd_valid && d_ready_q) begin
           d_data_q.push_back(read_row(int'(m_lrdd_preg), int'(m_lrdd_row)));
-          d_due_q.push_back(due_after(d_due_q.size() > 0 ? d_due_q[$] : 0));
+          d_due_q.push_back(due_after(d_due_q.size() > 0 ? d_due_q[$] : 0,
+                                      env.knobs.lrdd_lat_max >= 0 ? env.knobs.lrdd_lat_max : env.knobs.lane_lat_max));
         end
 
         if (lwr_ready_q) lane_writes();
@@ -157,7 +158,7 @@ module dvl_tb_lanes
         end
 
         a_ready_q = env.rng.chance(env.knobs.lane_rd_ready_pct);
-        d_ready_q = env.rng.chance(env.knobs.lane_rd_ready_pct);
+        d_ready_q = env.rng.chance(env.knobs.lrdd_ready_pct >= 0 ? env.knobs.lrdd_ready_pct : env.knobs.lane_rd_ready_pct);
         lwr_ready_q = env.rng.chance(env.knobs.lwr_ready_pct);
       end
       a_ready_r <= a_ready_q;

@@ -10,9 +10,6 @@ class dvl_addr_store;
   dvl_ref_effects fx;
   int next;
   bit committed;
-  // second line of a two-line transaction that was issued as one line, reported once
-  u64_t split_line;
-  bit split;
 endclass
 
 // a translation the tlb may hold, from a walk that no fence discarded
@@ -41,6 +38,13 @@ class dvl_addr_monitor;
   int element_reads;
   int stale_reads;
   int writes;
+  int multi_line;
+  int longest_burst;
+
+  // write transactions whose beats have not all arrived, in AW order, with the store and index the
+  // model gave them (null when the AW matched none)
+  dvl_addr_store w_owner[$];
+  int w_index[$];
 
   dvl_addr_load loads[$];
   dvl_addr_store stores[$];
@@ -245,13 +249,8 @@ class dvl_addr_monitor;
     string what;
     writes++;
     what = $sformatf("addr=%h len=%0d size=%0d cache=%b cycle=%0d", addr, len, size, cache, cycle);
-
-    // the rest of a split two-line transaction lines the count up again
-    foreach (stores[n])
-    if (stores[n].split) begin
-      stores[n].split = 0;
-      if (addr == stores[n].split_line && len == 64 / cfg.beat_bytes() - 1) return;
-    end
+    if (len + 1 > 64 / cfg.beat_bytes()) multi_line++;
+    if (len + 1 > longest_burst) longest_burst = len + 1;
 
     owner = null;
     foreach (stores[n]) if (owner == null && stores[n].next < stores[n].fx.txn_addr.size()) owner = stores[n];
@@ -262,25 +261,71 @@ class dvl_addr_monitor;
       error($sformatf("write transaction beyond the %0d the model expects: %s, %s", stores[0].fx.txn_addr.size(),
                       what, stores[0].op.sprint()));
       stores[0].next++;
+      w_owner.push_back(null);
+      w_index.push_back(0);
       return;
     end
     if (owner == null) begin
       error($sformatf("write transaction that no store in flight has left: %s", what));
+      w_owner.push_back(null);
+      w_index.push_back(0);
       return;
     end
     if (!owner.committed) error($sformatf("write transaction before commit: %s, %s", what, owner.op.sprint()));
 
-    if (addr == owner.fx.txn_addr[owner.next] && len == 64 / cfg.beat_bytes() - 1 &&
-        owner.fx.txn_len[owner.next] == 128 / cfg.beat_bytes() - 1) begin
-      owner.split = 1;
-      owner.split_line = addr + 64;
-    end
     if (addr != owner.fx.txn_addr[owner.next] || len != owner.fx.txn_len[owner.next] ||
-        size != owner.fx.txn_size[owner.next] || cache != (owner.fx.txn_ni[owner.next] ? 4'b0000 : 4'b0011))
-      error($sformatf("write transaction %0d of %0d: expected addr=%h len=%0d size=%0d, observed %s, %s",
+        size != owner.fx.txn_size[owner.next] || cache != (owner.fx.txn_ni[owner.next] ? 4'b0000 : 4'b0011)) begin
+      error($sformatf("write transaction %0d of %0d: expected addr=%h len=%0d size=%0d cache=%s, observed %s, %s",
                       owner.next, owner.fx.txn_addr.size(), owner.fx.txn_addr[owner.next],
-                      owner.fx.txn_len[owner.next], owner.fx.txn_size[owner.next], what, owner.op.sprint()));
+                      owner.fx.txn_len[owner.next], owner.fx.txn_size[owner.next],
+                      owner.fx.txn_ni[owner.next] ? "0000" : "0011", what, owner.op.sprint()));
+      w_owner.push_back(null);
+      w_index.push_back(0);
+    end else begin
+      w_owner.push_back(owner);
+      w_index.push_back(owner.next);
+    end
     owner.next++;
+  endfunction
+
+  // the beats of the oldest open transaction, strobes beat by beat and lane by lane; a transaction
+  // whose AW was already wrong is not compared again
+  function void on_wdata(u64_t addr, int len, int size, bit strobe[$], longint cycle);
+    dvl_addr_store owner;
+    dvl_txn_bytes want;
+    u64_t beat_base;
+    u64_t pa;
+    int index;
+    int bad;
+    string first;
+    int beat_bytes;
+    if (w_owner.size() == 0) begin
+      error($sformatf("write data at addr=%h cycle=%0d for no write transaction seen", addr, cycle));
+      return;
+    end
+    owner = w_owner.pop_front();
+    index = w_index.pop_front();
+    if (owner == null) return;
+    want = owner.fx.txn_strobes[index];
+    beat_bytes = cfg.beat_bytes();
+    bad = 0;
+    first = "";
+    for (int beat = 0; beat <= len; beat++) begin
+      beat_base = (beat == 0 ? addr : (addr & ~((u64_t'(1) << size) - 1)) + (u64_t'(beat) << size)) &
+          ~u64_t'(beat_bytes - 1);
+      for (int lane = 0; lane < beat_bytes; lane++) begin
+        pa = beat_base + u64_t'(lane);
+        if (strobe[beat*beat_bytes+lane] != want.high.exists(pa)) begin
+          if (bad == 0)
+            first = $sformatf("beat %0d lane %0d (pa=%h) strobe %0d, expected %0d", beat, lane, pa,
+                              strobe[beat*beat_bytes+lane], want.high.exists(pa));
+          bad++;
+        end
+      end
+    end
+    if (bad > 0)
+      error($sformatf("write strobes of transaction %0d at addr=%h len=%0d, cycle=%0d: %0d differ, first %s, %s",
+                      index, addr, len, cycle, bad, first, owner.op.sprint()));
   endfunction
 
   function void check_final();
@@ -288,7 +333,7 @@ class dvl_addr_monitor;
     if (stores[n].next != stores[n].fx.txn_addr.size())
       error($sformatf("store left %0d write transactions at the end: %s",
                       stores[n].fx.txn_addr.size() - stores[n].next, stores[n].op.sprint()));
-    $display("ADDR SUMMARY reads=%0d element_reads=%0d stale_reads=%0d writes=%0d walks_discarded=%0d errors=%0d",
-             reads, element_reads, stale_reads, writes, walks_discarded, errors);
+    $display("ADDR SUMMARY reads=%0d element_reads=%0d stale_reads=%0d writes=%0d multi_line=%0d longest=%0d walks_discarded=%0d errors=%0d",
+             reads, element_reads, stale_reads, writes, multi_line, longest_burst, walks_discarded, errors);
   endfunction
 endclass

@@ -10,6 +10,11 @@ typedef struct {
   bit write;
 } dvl_ni_access_t;
 
+// byte addresses a write transaction carries with WSTRB high
+class dvl_txn_bytes;
+  bit high[u64_t];
+endclass
+
 // what one executed op did to the model state, and how to take it back
 class dvl_ref_effects;
   // register bytes written by a load, keyed by preg * vlenb + offset
@@ -36,6 +41,7 @@ class dvl_ref_effects;
   int txn_len[$];
   int txn_size[$];
   bit txn_ni[$];
+  dvl_txn_bytes txn_strobes[$];
 
   // undo log, in write order
   u64_t undo_pa[$];
@@ -419,11 +425,136 @@ class dvl_ref_model;
     end
   endfunction
 
-  protected function void note_txn(u64_t addr, int len, int size, bit ni);
+  protected function void note_txn(u64_t addr, int len, int size, bit ni, ref dvl_store_piece pieces[$],
+                                   input int first, input int last);
+    dvl_txn_bytes strobes;
+    strobes = new();
+    for (int n = first; n <= last; n++)
+    for (int b = 0; b < pieces[n].data.size(); b++) strobes.high[pieces[n].pa+u64_t'(b)] = 1;
     fx.txn_addr.push_back(addr);
     fx.txn_len.push_back(len);
     fx.txn_size.push_back(size);
     fx.txn_ni.push_back(ni);
+    fx.txn_strobes.push_back(strobes);
+  endfunction
+
+  // unit-stride without fields, whole-register and mask stores write their bytes as bursts
+  protected function bit contiguous();
+    return (mode == `DVL_MODE_UNIT && nseg == 1) || mode == `DVL_MODE_WHOLE || mode == `DVL_MODE_MASK;
+  endfunction
+
+  // a failing transaction writes nothing, traps at its first piece and ends the store
+  protected function bit perform(ref dvl_store_piece pieces[$], input int first, input int last, input bit fails,
+                                 input dvl_cpl cpl);
+    dvl_mem_write_t write;
+    if (fails) begin
+      for (int n = first; n <= last; n++)
+      for (int b = 0; b < pieces[n].data.size(); b++) begin
+        write.pa = pieces[n].pa + u64_t'(b);
+        write.data = pieces[n].data[b];
+        fx.fail_writes.push_back(write);
+      end
+      cpl.status = `DVL_CPL_TRAP;
+      cpl.cause = `DVL_CAUSE_ST_ACCESS;
+      cpl.vstart = pieces[first].element;
+      cpl.tval = pieces[first].va;
+      return 1;
+    end
+    for (int n = first; n <= last; n++)
+    for (int b = 0; b < pieces[n].data.size(); b++)
+    write_mem(pieces[n].pa + u64_t'(b), pieces[n].data[b]);
+    return 0;
+  endfunction
+
+  // one non-idempotent element per transaction
+  protected function bit perform_element(ref dvl_store_piece pieces[$], input int index, input dvl_cpl cpl);
+    note_ni(pieces[index].pa, 1);
+    note_txn(pieces[index].pa, 0, $clog2(eew), 1, pieces, index, index);
+    return perform(pieces, index, index, beat_fails(pieces[index].pa & ~u64_t'(cfg.beat_bytes() - 1)), cpl);
+  endfunction
+
+  // a burst runs from the beat of the next byte to the beat of the store's last byte, the page end or
+  // the end of the aligned block of 256 beats, whichever comes first
+  protected function void perform_bursts(ref dvl_store_piece pieces[$], input dvl_cpl cpl);
+    u64_t beat;
+    u64_t start;
+    u64_t limit;
+    u64_t stop;
+    dvl_store_piece next;
+    bit fails;
+    int first;
+    int last;
+    beat = u64_t'(cfg.beat_bytes());
+    first = 0;
+    while (first < pieces.size()) begin
+      if (pieces[first].ni) begin
+        if (perform_element(pieces, first, cpl)) return;
+        first++;
+        continue;
+      end
+      start = pieces[first].pa & ~(beat - 1);
+      limit = pieces[first].pa | 64'hfff;
+      if ((start | (256 * beat - 1)) < limit) limit = start | (256 * beat - 1);
+      last = first;
+      while (last + 1 < pieces.size()) begin
+        next = pieces[last+1];
+        if (next.ni || (next.va >> 12) != (pieces[first].va >> 12) ||
+            next.pa + u64_t'(next.data.size() - 1) > limit)
+          break;
+        last++;
+      end
+      stop = (last + 1 == pieces.size()) ? pieces[last].pa + u64_t'(pieces[last].data.size() - 1) : limit;
+      note_txn(start, int'(((stop & ~(beat - 1)) - start) / beat), $clog2(cfg.beat_bytes()), 0, pieces, first,
+               last);
+      fails = 0;
+      for (u64_t at = start; at <= stop; at += beat) if (beat_fails(at)) fails = 1;
+      if (perform(pieces, first, last, fails, cpl)) return;
+      first = last + 1;
+    end
+  endfunction
+
+  // element classes take the line, or the two lines of a straddling segment, of their first piece
+  protected function void perform_lines(ref dvl_store_piece pieces[$], input dvl_cpl cpl);
+    int first;
+    int last;
+    u64_t line_low;
+    u64_t line_high;
+    u64_t piece_low;
+    u64_t piece_high;
+    bit used[u64_t];
+    bit fails;
+    bit joins;
+    dvl_store_piece piece;
+    first = 0;
+    while (first < pieces.size()) begin
+      if (pieces[first].ni) begin
+        if (perform_element(pieces, first, cpl)) return;
+        first++;
+        continue;
+      end
+      line_low = pieces[first].pa & ~64'h3f;
+      line_high = (pieces[first].pa + u64_t'(pieces[first].data.size() - 1)) & ~64'h3f;
+      used.delete();
+      for (int b = 0; b < pieces[first].data.size(); b++) used[pieces[first].pa+u64_t'(b)] = 1;
+      last = first;
+      while (last + 1 < pieces.size()) begin
+        piece = pieces[last+1];
+        piece_low = piece.pa & ~64'h3f;
+        piece_high = (piece.pa + u64_t'(piece.data.size() - 1)) & ~64'h3f;
+        joins = !piece.ni && piece_low >= line_low && piece_high <= line_high;
+        for (int b = 0; b < piece.data.size() && joins; b++) if (used.exists(piece.pa + u64_t'(b))) joins = 0;
+        if (!joins) break;
+        for (int b = 0; b < piece.data.size(); b++) used[piece.pa+u64_t'(b)] = 1;
+        last++;
+      end
+      note_txn(line_low, int'((line_high + 64 - line_low) / u64_t'(cfg.beat_bytes())) - 1, $clog2(cfg.beat_bytes()),
+               0, pieces, first, last);
+      fails = 0;
+      for (u64_t beat = line_low; beat < line_high + 64; beat += u64_t'(cfg.beat_bytes()))
+      if (beat_fails(beat)) fails = 1;
+      if (perform(pieces, first, last, fails, cpl)) return;
+      first = last + 1;
+    end
   endfunction
 
   // execution
@@ -565,75 +696,9 @@ class dvl_ref_model;
     end
 
     // transactions in order; the first failing one writes nothing and stops the store
-    begin
-      int first;
-      int last;
-      u64_t line_low;
-      u64_t line_high;
-      bit txn_ni;
-      bit used[u64_t];
-      bit fails;
-      bit joins;
-      u64_t piece_low;
-      u64_t piece_high;
-
-      first = 0;
-      while (first < pieces.size()) begin
-        line_low = pieces[first].pa & ~64'h3f;
-        line_high = (pieces[first].pa + u64_t'(pieces[first].data.size() - 1)) & ~64'h3f;
-        txn_ni = pieces[first].ni;
-        used.delete();
-        for (int b = 0; b < pieces[first].data.size(); b++) used[pieces[first].pa+u64_t'(b)] = 1;
-        last = first;
-        while (!txn_ni && last + 1 < pieces.size()) begin
-          piece = pieces[last+1];
-          piece_low = piece.pa & ~64'h3f;
-          piece_high = (piece.pa + u64_t'(piece.data.size() - 1)) & ~64'h3f;
-          joins = !piece.ni && piece_low >= line_low && piece_high <= line_high;
-          for (int b = 0; b < piece.data.size() && joins; b++)
-          if (used.exists(piece.pa + u64_t'(b))) joins = 0;
-          if (!joins) break;
-          for (int b = 0; b < piece.data.size(); b++) used[piece.pa+u64_t'(b)] = 1;
-          last++;
-        end
-
-        // beats of the burst
-        fails = 0;
-        if (txn_ni) begin
-          note_ni(pieces[first].pa, 1);
-          note_txn(pieces[first].pa, 0, $clog2(eew), 1);
-        end else begin
-          note_txn(line_low, int'((line_high + 64 - line_low) / u64_t'(cfg.beat_bytes())) - 1,
-                   $clog2(cfg.beat_bytes()), 0);
-        end
-        if (txn_ni) begin
-          fails = beat_fails(pieces[first].pa & ~u64_t'(cfg.beat_bytes() - 1));
-        end else begin
-          for (u64_t beat = line_low; beat < line_high + 64; beat += u64_t'(cfg.beat_bytes()))
-          if (beat_fails(beat)) fails = 1;
-        end
-
-        if (fails) begin
-          dvl_mem_write_t write;
-          for (int n = first; n <= last; n++)
-          for (int b = 0; b < pieces[n].data.size(); b++) begin
-            write.pa = pieces[n].pa + u64_t'(b);
-            write.data = pieces[n].data[b];
-            fx.fail_writes.push_back(write);
-          end
-          cpl.status = `DVL_CPL_TRAP;
-          cpl.cause = `DVL_CAUSE_ST_ACCESS;
-          cpl.vstart = pieces[first].element;
-          cpl.tval = pieces[first].va;
-          return;
-        end
-
-        for (int n = first; n <= last; n++)
-        for (int b = 0; b < pieces[n].data.size(); b++)
-        write_mem(pieces[n].pa + u64_t'(b), pieces[n].data[b]);
-        first = last + 1;
-      end
-    end
+    if (contiguous()) perform_bursts(pieces, cpl);
+    else perform_lines(pieces, cpl);
+    if (cpl.status == `DVL_CPL_TRAP) return;
 
     if (fault != FAULT_NONE) begin
       cpl.status = `DVL_CPL_TRAP;

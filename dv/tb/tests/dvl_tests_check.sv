@@ -105,10 +105,11 @@ class dvl_test_check_fault extends dvl_test_window_base;
     window = new_window();
     fault_va = window + (8 << 12);
 
-    // a load error beat starts at the faulting field; a store's failing transaction is a line, so
-    // segment k starts one to keep lower segments out of it
+    // a load error beat starts at the faulting field; an element store's failing transaction is a line,
+    // so segment k starts one to keep lower segments out of it, and a contiguous store's burst runs to
+    // the page start, so element k starts the page
     offset = 0;
-    if (axi && set != CHECK_STRADDLE) offset = u64_t'(64 * env.rng.range(0, 62));
+    if (axi && set != CHECK_STRADDLE && !(op.store && set == CHECK_WHOLE_MASK)) offset = u64_t'(64 * env.rng.range(0, 62));
     if (axi && !op.store && set != CHECK_STRADDLE)
       offset += u64_t'(((field * eb) / env.cfg.beat_bytes()) * env.cfg.beat_bytes());
     if (!axi || op.store || set == CHECK_STRADDLE) target = fault_va + offset;
