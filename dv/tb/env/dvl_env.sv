@@ -186,7 +186,7 @@ class dvl_op_item;
   // with flush_on_stall, the flush also comes once a stale walk is in flight
   bit flush_on_walk;
   // when above 0, the op is held uncommitted and flushed this many cycles after its dispatch; the copy
-  // sent again after the flush is an ordinary op
+  // sent again after that flush is an ordinary op
   int flush_after;
 
   // csr step
@@ -224,6 +224,7 @@ class dvl_op_item;
     other.priv = priv;
     other.sum = sum;
     other.mxr = mxr;
+    other.flush_after = flush_after;
     other.wait_walk = wait_walk;
     other.rs1_valid = rs1_valid;
     other.vaddr = vaddr;
@@ -367,6 +368,8 @@ class dvl_ni_checker;
   int accesses;
   bit read_open;
   int read_id;
+  // accesses seen per physical address
+  int count_at[u64_t];
 
   function new(dvl_cfg cfg);
     this.cfg = cfg;
@@ -403,6 +406,8 @@ class dvl_ni_checker;
     dvl_ni_access_t want;
     string what;
     accesses++;
+    if (count_at.exists(e.pa)) count_at[e.pa]++;
+    else count_at[e.pa] = 1;
     what = $sformatf("pa=%h len=%0d size=%0d cache=%b cycle=%0d", e.pa, e.len, e.size, e.cache, e.cycle);
     if (e.write) what = {"write ", what};
     else what = {"read ", what};
@@ -473,7 +478,9 @@ class dvl_env;
   int traps;
   int trims;
   int random_flushes;
+  // timed flushes, and those that met a store as the oldest store not completed
   int timed_flushes;
+  int timed_flushes_oldest;
   int apb_writes;
 
   // translation seen at the walker and issue ports: leaves by level, walks that failed, sv48 walks,

@@ -76,6 +76,9 @@ module dvl_tb_axi_mem
   bit w_seen;
   int w_early;
   bit orphans_reported;
+  // beats asked for by the AWs taken, and beats taken, since reset
+  longint beats_claimed;
+  longint beats_taken;
 
   assign m_axi_arready = arready_r && !rst;
   assign m_axi_rvalid = rvalid_r && !rst;
@@ -104,6 +107,8 @@ module dvl_tb_axi_mem
     w_seen = 0;
     w_early = 0;
     orphans_reported = 0;
+    beats_claimed = 0;
+    beats_taken = 0;
     env.w_burst_open = 0;
   endfunction
 
@@ -373,6 +378,7 @@ module dvl_tb_axi_mem
       aw_len.push_back(int'(m_axi_awlen));
       aw_size.push_back(int'(m_axi_awsize));
       check_aw(u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize));
+      beats_claimed += longint'(m_axi_awlen) + 1;
       log_device(u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0, 1);
       post_address(EV_AXI_AW, u64_t'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awsize), m_axi_awcache, 0);
       if (m_axi_awburst != 2'b01)
@@ -397,6 +403,7 @@ module dvl_tb_axi_mem
       w_data.push_back(m_axi_wdata);
       w_strb.push_back(m_axi_wstrb);
       w_last.push_back(m_axi_wlast);
+      beats_taken++;
       env.w_beats++;
       env.w_bytes += $countones(m_axi_wstrb);
       if (env.w_first_cycle < 0) env.w_first_cycle = longint'(cycle);
@@ -429,8 +436,9 @@ module dvl_tb_axi_mem
     end
 
     // an idle unit has no beat waiting for its AW
-    if (idle && w_data.size() > 0 && !orphans_reported) begin
-      env.fail($sformatf("cycle %0d: idle with %0d W beats that no AW has claimed", cycle, w_data.size()));
+    if (idle && (w_data.size() > 0 || beats_taken != beats_claimed) && !orphans_reported) begin
+      env.fail($sformatf("cycle %0d: idle with %0d W beats taken and %0d claimed by the AWs since reset", cycle,
+                         beats_taken, beats_claimed));
       orphans_reported = 1;
     end
   endfunction

@@ -83,6 +83,8 @@ module dvl_tb_issue
   dvl_env env;
   dvl_flight flights[$];
   dvl_flight presented;
+  // the op a timed flush aims at, whose copy is sent again without the timer
+  dvl_op_item timed_victim;
 
   bit uop_valid_q;
   bit commit_q;
@@ -445,6 +447,7 @@ module dvl_tb_issue
       if (env.knobs.redispatch && !f.item.flush_on_stall) begin
         item = f.item.clone();
         item.op = dvl_op_util::clone(f.item.op);
+        if (f.item == timed_victim) item.flush_after = 0;
         again.push_front(item);
       end
     end
@@ -750,10 +753,17 @@ module dvl_tb_issue
         end
         if (!flushing && flights[i].item.flush_after > 0 && !flights[i].completed &&
             longint'(cycle) >= flights[i].dispatch_cycle + longint'(flights[i].item.flush_after)) begin
+          env.timed_flushes++;
+          begin
+            bit oldest;
+            oldest = flights[i].op.store;
+            for (int j = 0; j < i; j++) if (!flights[j].completed && flights[j].op.store) oldest = 0;
+            if (oldest) env.timed_flushes_oldest++;
+          end
+          timed_victim = flights[i].item;
           withdraw();
           do_flush(flights[i].op.age[AGE_W-1:0] - 1);
           flushing = 1;
-          env.timed_flushes++;
         end
       end
     end

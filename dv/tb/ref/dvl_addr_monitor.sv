@@ -40,6 +40,8 @@ class dvl_addr_monitor;
   int writes;
   int multi_line;
   int longest_burst;
+  // beats of a transaction with every strobe low
+  int empty_beats;
 
   // write transactions whose beats have not all arrived, in AW order, with the store and index the
   // model gave them (null when the AW matched none)
@@ -299,6 +301,7 @@ class dvl_addr_monitor;
     int bad;
     string first;
     int beat_bytes;
+    bit empty;
     if (w_owner.size() == 0) begin
       error($sformatf("write data at addr=%h cycle=%0d for no write transaction seen", addr, cycle));
       return;
@@ -313,6 +316,9 @@ class dvl_addr_monitor;
     for (int beat = 0; beat <= len; beat++) begin
       beat_base = (beat == 0 ? addr : (addr & ~((u64_t'(1) << size) - 1)) + (u64_t'(beat) << size)) &
           ~u64_t'(beat_bytes - 1);
+      empty = 1;
+      for (int lane = 0; lane < beat_bytes; lane++) if (strobe[beat*beat_bytes+lane]) empty = 0;
+      if (empty) empty_beats++;
       for (int lane = 0; lane < beat_bytes; lane++) begin
         pa = beat_base + u64_t'(lane);
         if (strobe[beat*beat_bytes+lane] != want.high.exists(pa)) begin
@@ -333,7 +339,7 @@ class dvl_addr_monitor;
     if (stores[n].next != stores[n].fx.txn_addr.size())
       error($sformatf("store left %0d write transactions at the end: %s",
                       stores[n].fx.txn_addr.size() - stores[n].next, stores[n].op.sprint()));
-    $display("ADDR SUMMARY reads=%0d element_reads=%0d stale_reads=%0d writes=%0d multi_line=%0d longest=%0d walks_discarded=%0d errors=%0d",
-             reads, element_reads, stale_reads, writes, multi_line, longest_burst, walks_discarded, errors);
+    $display("ADDR SUMMARY reads=%0d element_reads=%0d stale_reads=%0d writes=%0d multi_line=%0d longest=%0d empty_beats=%0d walks_discarded=%0d errors=%0d",
+             reads, element_reads, stale_reads, writes, multi_line, longest_burst, empty_beats, walks_discarded, errors);
   endfunction
 endclass

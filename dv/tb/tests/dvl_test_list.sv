@@ -212,6 +212,54 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_drain_decerr t = new();
       test = t;
     end
+    "burst_error": begin
+      dvl_test_burst_error t = new();
+      test = t;
+    end
+    "masked_sparse": begin
+      dvl_test_masked_sparse t = new();
+      test = t;
+    end
+    "burst_stall": begin
+      dvl_test_burst_stall t = new();
+      test = t;
+    end
+    "aw_after_w": begin
+      dvl_test_aw_after_w t = new();
+      test = t;
+    end
+    "store_flush": begin
+      dvl_test_store_flush t = new();
+      test = t;
+    end
+    "reset_burst": begin
+      dvl_test_reset_burst t = new();
+      test = t;
+    end
+    "error_next": begin
+      dvl_test_error_next t = new();
+      test = t;
+    end
+    "whole_vl0": begin
+      dvl_test_whole_vl0 t = new();
+      test = t;
+    end
+    "alias_super": begin
+      dvl_test_alias_super t = new();
+      test = t;
+    end
+    "ni_seg_error": begin
+      dvl_test_ni_seg_error t = new();
+      test = t;
+    end
+    "burst_load": begin
+      dvl_test_burst_load t = new();
+      test = t;
+    end
+    "perf_triad": begin
+      dvl_test_perf_triad t = new();
+      test = t;
+    end
     default: return null;
   endcase
   test.name = name;

@@ -3,7 +3,8 @@ typedef class dvl_test_perf;
 typedef enum int {
   PERF_PORT,
   PERF_ELEMENTS,
-  PERF_WRITE
+  PERF_WRITE,
+  PERF_TRIAD
 } dvl_perf_metric_e;
 
 // measurement starts once the warm-up ops have drained
@@ -107,6 +108,27 @@ class dvl_test_perf extends dvl_test_base;
         metric_name = {metric_name, "_port"};
         report(env, value / real'(env.cfg.beat_bytes()), "of the port");
         if (env.w_beats == 0) env.fail($sformatf("%s: no write reached the port", metric_name));
+      end
+      PERF_TRIAD: begin
+        longint first;
+        longint last;
+        longint bytes;
+        first = env.r_first_cycle < env.w_first_cycle || env.w_first_cycle < 0 ? env.r_first_cycle : env.w_first_cycle;
+        last = env.r_last_cycle > env.w_last_cycle ? env.r_last_cycle : env.w_last_cycle;
+        window = last - first + 1;
+        bytes = env.r_beats * longint'(env.cfg.beat_bytes()) + env.w_bytes;
+        $display("perf triad window %0d cycles: %0d R beats, %0d W beats, %0d write transactions, %0d bytes read and written",
+                 window, env.r_beats, env.w_beats, env.writes_served - writes_start, bytes);
+        if (env.r_beats == 0 || env.w_beats == 0 || first < 0) begin
+          env.fail($sformatf("%s: the stream did not both read and write", metric_name));
+          window = 1;
+        end
+        value = real'(bytes) / real'(window);
+        report(env, value, "bytes a cycle");
+        metric_name = {metric_name, "_port"};
+        report(env, value / real'(env.cfg.beat_bytes()), "of the port");
+        metric_name = {metric_name, "_iteration"};
+        report(env, real'(window) / real'(elements), "cycles an iteration");
       end
       default: ;
     endcase
@@ -371,5 +393,41 @@ class dvl_test_drain_decerr extends dvl_test_base;
     if (between.overlapped < rounds / 2)
       env.fail($sformatf("drain_decerr: the store drained beside the held read in %0d of %0d rounds, fewer than half",
                          between.overlapped, rounds));
+  endfunction
+endclass
+
+// two lmul = 8 unit-stride loads and one lmul = 8 unit-stride store an iteration over three arrays
+class dvl_test_perf_triad extends dvl_test_perf;
+  virtual function void configure(dvl_env env);
+    dvl_uop op;
+    dvl_uop warm;
+    int op_bytes;
+    u64_t va;
+    u64_t array[3];
+    op_count = 64;
+    apply_plusargs();
+    quiet_memory(env);
+    metric = PERF_TRIAD;
+    metric_name = "triad";
+    has_target = 0;
+    op_bytes = 8 * env.cfg.vlenb();
+    va = 64'h0000_0010_4000_0000;
+    start_paging(env, 4'd8, 64'h0010_0000);
+    pt.map(va, 64'h4000_0000, 2, FLAGS_RW);
+    foreach (array[n]) array[n] = va + u64_t'(n) * (u64_t'(op_count * op_bytes) + 64'h1_0000);
+
+    warm = unit_op(0, 64, 64, 0, 0, 0, va);
+    warm.vl = 1;
+    env.add(item_of(warm));
+    add_restart(env);
+
+    for (int i = 0; i < op_count; i++) begin
+      for (int n = 0; n < 3; n++) begin
+        op = unit_op(n == 2, 64, 64, 3, 0, 0, array[n] + u64_t'(i * op_bytes));
+        op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+        env.add(item_of(op));
+      end
+      elements++;
+    end
   endfunction
 endclass

@@ -1,0 +1,970 @@
+typedef enum int {
+  CUT_NONE,
+  CUT_PAGE,
+  CUT_BLOCK
+} dvl_burst_cut_e;
+
+typedef enum int {
+  BEAT_FIRST,
+  BEAT_MIDDLE,
+  BEAT_LAST
+} dvl_beat_pick_e;
+
+// clears the error of a trapped store's beat before the store resumes
+class dvl_clear_error extends dvl_action;
+  u64_t beat_pa;
+
+  virtual function void apply(dvl_env env);
+    env.errs.resp.delete(beat_pa);
+  endfunction
+endclass
+
+// contiguous and element stores over fresh page windows, with store data and masks fixed per op
+class dvl_test_store_base extends dvl_test_corner_base;
+  function void store_data(dvl_env env, dvl_op_item item);
+    item.vs3_data.delete();
+    repeat (dvl_op_util::data_regs(item.op) * env.cfg.vlenb()) item.vs3_data.push_back(env.rng.byte8());
+  endfunction
+
+  // a mask with about pct percent of the elements active, and the listed elements forced on
+  function void random_mask(dvl_env env, dvl_op_item item, int pct, int force_on[$]);
+    bit [7:0] bits;
+    item.op.vm = 0;
+    item.v0_data.delete();
+    for (int b = 0; b < env.cfg.vlenb(); b++) begin
+      for (int i = 0; i < 8; i++) bits[i] = env.rng.chance(pct);
+      item.v0_data.push_back(bits);
+    end
+    foreach (force_on[n]) item.v0_data[force_on[n]/8][force_on[n]%8] = 1;
+  endfunction
+
+  function bit active(dvl_op_item item, int element);
+    if (element < item.op.vstart) return 0;
+    if (item.op.vm) return 1;
+    return item.v0_data[element/8][element%8];
+  endfunction
+
+  // the same op from vstart = k once the error is gone
+  function void add_resume(dvl_env env, dvl_op_item item, int k, u64_t beat_pa);
+    dvl_clear_error clear;
+    dvl_op_item step;
+    dvl_op_item again;
+    clear = new();
+    clear.beat_pa = beat_pa;
+    step = new();
+    step.kind = ITEM_ACTION;
+    step.action = clear;
+    env.add(step);
+    again = item.clone();
+    again.op = dvl_op_util::clone(item.op);
+    again.op.vstart = k;
+    env.add(again);
+  endfunction
+
+  function void set_error(dvl_env env, u64_t va, bit slverr, output u64_t beat_pa);
+    beat_pa = pa_of(va) & ~u64_t'(env.cfg.beat_bytes() - 1);
+    env.errs.resp[beat_pa] = slverr ? 2'b10 : 2'b11;
+  endfunction
+
+  function int error_responses(dvl_env env);
+    return env.b_slverr + env.b_decerr;
+  endfunction
+endclass
+
+// slverr and decerr on the first, a middle and the last beat of one burst, of each burst of a store cut
+// at a page boundary, and of each burst of one cut at a 256-beat block inside a page (64-bit ports
+// only), each store then resumed from its trap
+class dvl_test_burst_error extends dvl_test_store_base;
+  int rounds;
+
+  // unit-stride at lmul 8, whole-register or mask, in turn
+  function dvl_op_item contiguous_op(dvl_env env, int form, output int eb);
+    dvl_uop op;
+    int eew;
+    case (form % 3)
+      0: begin
+        eew = 8 << env.rng.range(0, 3);
+        op = unit_op(1, eew, eew, 3, 0, 0, 0);
+        op.vl = env.rng.range(2, dvl_op_util::vlmax(op, env.cfg.vlen));
+        eb = eew / 8;
+      end
+      1: begin
+        op = unit_op(1, 8, 8, 0, 0, 0, 0);
+        op.umop = 5'b01000;
+        op.nf = 3'((1 << env.rng.range(0, 3)) - 1);
+        op.vsew = 3'(env.rng.range(0, 3));
+        op.vl = env.rng.range(0, 4);
+        eb = 1;
+      end
+      default: begin
+        op = unit_op(1, 8, 8, 3, 0, 0, 0);
+        op.umop = 5'b01011;
+        op.vl = env.rng.range(9, env.cfg.vlen);
+        eb = 1;
+      end
+    endcase
+    return item_of(op);
+  endfunction
+
+  function void add_round(dvl_env env, dvl_burst_cut_e cut, int target, dvl_beat_pick_e pick, bit slverr,
+                          int form);
+    dvl_op_item item;
+    u64_t window;
+    u64_t boundary;
+    u64_t low[2];
+    u64_t high[2];
+    u64_t hit;
+    u64_t beat_pa;
+    int first[2];
+    int eb;
+    int evl;
+    int below;
+    int block;
+    int pb;
+    int beats;
+    int last;
+    int force_on[$];
+    pb = env.cfg.beat_bytes();
+    block = 256 * pb > 4096 ? 4096 : 256 * pb;
+    window = new_window();
+    map_range(env, window, window + 64'hffff);
+    item = contiguous_op(env, form, eb);
+    evl = dvl_op_util::evl(item.op, env.cfg.vlenb());
+
+    // the store ends just past a page or block boundary, or lies inside one block
+    if (cut == CUT_NONE) begin
+      boundary = window + 64'h8000 + u64_t'(block * env.rng.range(0, 4096 / block - 1));
+      item.op.rs1 = boundary + u64_t'(eb * env.rng.range(0, (block - evl * eb) / eb));
+      below = evl;
+    end else begin
+      boundary = window + 64'h8000;
+      if (cut == CUT_BLOCK) boundary += u64_t'(block * env.rng.range(1, 4096 / block - 1));
+      below = env.rng.range(1, evl - 1);
+      item.op.rs1 = boundary - u64_t'(below * eb);
+    end
+
+    // vstart and mask keep an active element on each side of the boundary
+    if (env.rng.chance(30)) item.op.vstart = env.rng.range(1, below - 1 > 1 ? below - 1 : 1);
+    if (item.op.vstart >= below) item.op.vstart = 0;
+    if (form % 3 == 0 && env.rng.chance(50)) begin
+      force_on.push_back(below - 1);
+      if (below < evl) force_on.push_back(below);
+      force_on.push_back(item.op.vstart);
+      random_mask(env, item, 60, force_on);
+    end
+    store_data(env, item);
+
+    // the bursts as the rules give them
+    first[0] = -1;
+    last = -1;
+    for (int i = 0; i < evl; i++)
+    if (active(item, i)) begin
+      if (first[0] < 0) first[0] = i;
+      last = i;
+    end
+    low[0] = item.op.rs1 + u64_t'(first[0] * eb);
+    if (cut == CUT_NONE) high[0] = item.op.rs1 + u64_t'((last + 1) * eb - 1);
+    else begin
+      high[0] = boundary - 1;
+      first[1] = below;
+      low[1] = boundary;
+      high[1] = item.op.rs1 + u64_t'((last + 1) * eb - 1);
+    end
+
+    // the beat that carries the error
+    low[target] &= ~u64_t'(pb - 1);
+    beats = int'(((high[target] & ~u64_t'(pb - 1)) - low[target]) / u64_t'(pb)) + 1;
+    case (pick)
+      BEAT_FIRST: hit = low[target];
+      BEAT_MIDDLE: hit = low[target] + u64_t'(pb * (beats / 2));
+      default: hit = high[target] & ~u64_t'(pb - 1);
+    endcase
+    set_error(env, hit, slverr, beat_pa);
+    env.add(item);
+    plan_fault(item.op, first[target]);
+    add_resume(env, item, first[target], beat_pa);
+    rounds++;
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    int form;
+    start(env);
+    form = env.rng.range(0, 2);
+    for (int cut = CUT_NONE; cut <= CUT_BLOCK; cut++) begin
+      if (cut == CUT_BLOCK && 256 * env.cfg.beat_bytes() >= 4096) continue;
+      for (int target = 0; target < (cut == CUT_NONE ? 1 : 2); target++)
+      for (int pick = BEAT_FIRST; pick <= BEAT_LAST; pick++)
+      for (int kind = 0; kind < 2; kind++) begin
+        add_round(env, dvl_burst_cut_e'(cut), target, dvl_beat_pick_e'(pick), kind == 0, form);
+        form++;
+      end
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    check_exact(env);
+    if (error_responses(env) != rounds)
+      env.fail($sformatf("burst_error: %0d error responses for %0d rounds, one each expected", error_responses(env),
+                         rounds));
+  endfunction
+endclass
+
+// masked unit-stride stores with sparse masks, every eew, bases off the port width and vstart above 0;
+// some straddle an unmapped page whose elements are all masked off or prestart
+class dvl_test_masked_sparse extends dvl_test_store_base;
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    dvl_uop check;
+    u64_t window;
+    u64_t boundary;
+    int eew;
+    int eb;
+    int vlmax;
+    int vlmul;
+    int density;
+    int below;
+    int force_on[$];
+    bit hole;
+    start(env);
+    for (int round = 0; round < op_count / 2; round++) begin
+      eew = 8 << (round % 4);
+      eb = eew / 8;
+      vlmul = env.rng.range(0, 3);
+      window = new_window();
+      hole = round % 5 == 4;
+
+      // page 8 is mapped; page 7 or 9 stays unmapped when the store reaches it with no active element
+      item = item_of(unit_op(1, eew, eew, vlmul, 0, 0, 0));
+      vlmax = dvl_op_util::vlmax(item.op, env.cfg.vlen);
+      item.op.vl = env.rng.range(vlmax / 2 > 1 ? vlmax / 2 : 1, vlmax);
+      boundary = window + 64'h8000;
+      below = env.rng.range(0, item.op.vl - 1);
+      if (!hole && env.rng.chance(50)) boundary += u64_t'(64 * env.rng.range(1, 56));
+      item.op.rs1 = boundary - u64_t'(below * eb);
+      if (env.rng.chance(80) && item.op.rs1 % u64_t'(env.cfg.beat_bytes()) == 0 && below > 0) begin
+        item.op.rs1 += u64_t'(eb);
+        below--;
+      end
+      if (env.rng.chance(50)) item.op.vstart = env.rng.range(1, item.op.vl - 1 > 1 ? item.op.vl - 1 : 1);
+      if (item.op.vstart >= item.op.vl) item.op.vstart = 0;
+      for (int page = 0; page < WINDOW_PAGES; page++)
+      if (!(hole && page == 7)) void'(map_page(env, window + (u64_t'(page) << 12)));
+
+      // sparse masks: a few percent, one element, the two ends, or active elements a few beats apart
+      density = (round % 3 == 0) ? 3 : (round % 3 == 1) ? 10 : 25;
+      force_on.delete();
+      case (round % 4)
+        0: force_on.push_back(item.op.vl - 1);
+        1: begin
+          force_on.push_back(item.op.vstart);
+          force_on.push_back(item.op.vl - 1);
+        end
+        2: force_on.push_back(env.rng.range(item.op.vstart, item.op.vl - 1));
+        default: for (int i = 0; i < item.op.vl; i += 3 * env.cfg.beat_bytes() / eb + 1) force_on.push_back(i);
+      endcase
+      random_mask(env, item, round % 4 == 3 ? 0 : density, force_on);
+      if (round % 4 == 2 || round % 4 == 3) begin
+        for (int b = 0; b < env.cfg.vlenb(); b++) item.v0_data[b] = 8'h00;
+        foreach (force_on[n]) item.v0_data[force_on[n]/8][force_on[n]%8] = 1;
+      end
+
+      // below the boundary the hole holds no active element
+      if (hole)
+        for (int i = 0; i < below && i < 8 * env.cfg.vlenb(); i++) item.v0_data[i/8][i%8] = 0;
+      if (hole && below > 0 && !active(item, below) && below < item.op.vl) item.v0_data[below/8][below%8] = 1;
+      store_data(env, item);
+      env.add(item);
+
+      // read back what the store may have changed on the mapped page
+      check = line_load(env, boundary, 256);
+      env.add(item_of(check));
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    $display("masked_sparse: %0d beats with no strobe inside a transaction", env.addr.empty_beats);
+    if (env.addr.empty_beats == 0) env.fail("masked_sparse: no transaction carried a beat with every strobe low");
+  endfunction
+endclass
+
+// W beats and port d rows stall in mid-burst
+class dvl_test_burst_stall extends dvl_test_store_base;
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    apply_plusargs();
+    use_paged(env, 4'd8, 64'h0000_0012_3400_0000, 16);
+    mild_backpressure(env);
+    env.knobs.w_ready_pct = 35;
+    env.knobs.lrdd_ready_pct = 30;
+    env.knobs.lrdd_lat_max = 16;
+    for (int n = 0; n < op_count; n++) begin
+      item = random_unit(env, n % 3 != 2, 0);
+      if (item.op.store && n % 6 == 0) begin
+        item.op.umop = 5'b01000;
+        item.op.nf = 3'((4 << env.rng.range(0, 1)) - 1);
+        item.op.width = 3'b000;
+        item.op.vm = 1;
+        item.op.vstart = 0;
+        item.op.rs1 = random_base(env, 8, 8 * env.cfg.vlenb());
+      end else if (item.op.store && env.rng.chance(60)) begin
+        item.op.vlmul = 3'd3;
+        item.op.vsew = item.op.width == 3'b000 ? 3'd0 : item.op.width == 3'b101 ? 3'd1 :
+            item.op.width == 3'b110 ? 3'd2 : 3'd3;
+        item.op.vl = dvl_op_util::vlmax(item.op, env.cfg.vlen);
+        item.op.vstart = 0;
+        item.op.rs1 = random_base(env, dvl_op_util::width_eew(item.op.width), 8 * env.cfg.vlenb());
+      end
+      env.add(item);
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    $display("burst_stall: %0d cycles without a beat and %0d cycles of a beat held by WREADY inside bursts, longest burst %0d beats",
+             env.w_gap_cycles, env.w_stall_cycles, env.addr.longest_burst);
+    if (env.w_gap_cycles == 0) env.fail("burst_stall: WVALID never dropped inside a burst");
+    if (env.w_stall_cycles == 0) env.fail("burst_stall: WREADY never held a beat inside a burst");
+    if (env.addr.longest_burst < 4) env.fail("burst_stall: no burst of four beats or more");
+  endfunction
+endclass
+
+// the memory takes no AW until it has seen WVALID for that transaction, under generated store traffic
+class dvl_test_aw_after_w extends dvl_test_random_mix;
+  virtual function void configure(dvl_env env);
+    dvl_uop op;
+    dvl_op_item item;
+    op_count = 200;
+    apply_plusargs();
+    use_paged(env, 4'd8, 64'h0000_0012_3400_0000, 32);
+    mild_backpressure(env);
+    budget(env);
+    env.knobs.aw_wait_w = 1;
+    gen = new(env.cfg);
+    gen.add_window(region_va, region_va + u64_t'(region_bytes));
+    gen.segment_pct = 15;
+    gen.index_max = 16 * 1024;
+    for (int i = 0; i < op_count; i++) begin
+      op = null;
+      for (int attempt = 0; attempt < 20 && op == null; attempt++)
+        op = gen.gen(dvl_op_kind_e'(env.rng.range(0, 7)), env.rng.chance(65));
+      if (op == null) continue;
+      item = item_of(op);
+      take_sources(env, op, item);
+      op.vd = -1;
+      op.vs2 = -1;
+      op.v0 = -1;
+      env.add(item);
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    $display("aw_after_w: %0d of %0d write transactions had a W beat taken ahead of their AW", env.w_ahead_of_aw,
+             env.writes_served);
+    if (env.writes_served == 0) env.fail("aw_after_w: no write transaction");
+    else if (env.w_ahead_of_aw * 4 < env.writes_served)
+      env.fail("aw_after_w: fewer than a quarter of the write transactions sent a beat ahead of their AW");
+  endfunction
+endclass
+
+// a store held uncommitted is flushed at a random time after its dispatch, while an older store drains
+// or once it is the oldest store; the copy sent again must write exactly once
+class dvl_test_store_flush extends dvl_test_store_base;
+  int rounds;
+
+  function dvl_op_item element_store(dvl_env env, u64_t base, int serial);
+    dvl_uop op;
+    int eew;
+    eew = 8 << env.rng.range(0, 3);
+    if (serial % 2 == 0) begin
+      op = strided_op(1, eew, 1, 0, base, longint'(64 + eew / 8 * env.rng.range(0, 4)));
+    end else begin
+      op = unit_op(1, eew, eew, 0, 0, 0, base);
+      op.nf = 3'(env.rng.range(1, 3));
+    end
+    op.vl = env.rng.range(1, dvl_op_util::vlmax(op, env.cfg.vlen) < 32 ? dvl_op_util::vlmax(op, env.cfg.vlen) : 32);
+    return item_of(op);
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item older;
+    dvl_op_item victim;
+    u64_t window;
+    u64_t base;
+    int force_on[$];
+    start(env);
+    no_backpressure(env);
+    env.knobs.b_lat_min = 40;
+    env.knobs.b_lat_max = 120;
+    for (int round = 0; round < op_count / 4; round++) begin
+      window = new_window();
+      map_range(env, window, window + 64'h7fff);
+      older = item_of(fit(env, unit_op(1, 64, 64, 3, 8 * env.cfg.vlenb() / 8, 0,
+                                       window + u64_t'(8 * env.rng.range(0, 480)))));
+      store_data(env, older);
+      env.add(older);
+
+      base = window + 64'h4000 + u64_t'(8 * env.rng.range(0, 200));
+      if (round % 3 == 2) victim = element_store(env, base, round);
+      else begin
+        victim = item_of(fit(env, unit_op(1, 32, 32, 3, env.rng.range(1, 8 * env.cfg.vlenb() / 4), 0, base)));
+        force_on.delete();
+        force_on.push_back(0);
+        if (env.rng.chance(40)) random_mask(env, victim, 50, force_on);
+      end
+      store_data(env, victim);
+      victim.flush_after = env.rng.range(3, 400);
+      env.add(victim);
+      env.add(item_of(line_load(env, base, 256)));
+      rounds++;
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    $display("store_flush: %0d timed flushes, %0d of them with the store the oldest store in flight",
+             env.timed_flushes, env.timed_flushes_oldest);
+    if (env.timed_flushes != rounds)
+      env.fail($sformatf("store_flush: %0d timed flushes for %0d rounds", env.timed_flushes, rounds));
+    if (env.timed_flushes_oldest * 4 < rounds)
+      env.fail("store_flush: fewer than a quarter of the flushes met the store as the oldest store");
+  endfunction
+endclass
+
+// reset while a write burst is part-way through its beats, then an op offered in the first cycle after it
+class dvl_test_reset_burst extends dvl_test_store_base;
+  function dvl_op_item big_store(dvl_env env);
+    dvl_op_item item;
+    item = random_unit(env, 1, 0);
+    item.op.vlmul = 3'd3;
+    item.op.vsew = item.op.width == 3'b000 ? 3'd0 : item.op.width == 3'b101 ? 3'd1 :
+        item.op.width == 3'b110 ? 3'd2 : 3'd3;
+    item.op.vl = dvl_op_util::vlmax(item.op, env.cfg.vlen);
+    item.op.vstart = 0;
+    item.op.rs1 = random_base(env, dvl_op_util::width_eew(item.op.width), 8 * env.cfg.vlenb());
+    return item;
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    apply_plusargs();
+    use_paged(env, 4'd8, 64'h0000_0012_3400_0000, 64);
+    mild_backpressure(env);
+    env.knobs.w_ready_pct = 50;
+    env.knobs.reset_mid = 1;
+    env.knobs.reset_mid_burst = 1;
+    env.knobs.reset_min_cycle = 300;
+    for (int n = 0; n < op_count; n++) env.add(n % 2 ? random_unit(env, 0, 1) : big_store(env));
+  endfunction
+
+  virtual function void after_reset(dvl_env env);
+    for (int n = 0; n < op_count / 2; n++) env.add(n % 2 ? random_unit(env, 0, 1) : big_store(env));
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    if (env.resets != 1) env.fail("reset_burst: the reset inside a write burst never happened");
+    if (!env.first_cycle_offer) env.fail("reset_burst: no op was offered in the first cycle after reset");
+  endfunction
+endclass
+
+// an error response on a store transaction while the next one of the same store is prepared; the next
+// one sends no beat, and a younger store follows
+class dvl_test_error_next extends dvl_test_store_base;
+  int rounds;
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    u64_t window;
+    u64_t beat_pa;
+    u64_t hit;
+    int eb;
+    int eew;
+    int k;
+    int skip;
+    start(env);
+    no_backpressure(env);
+    env.knobs.b_lat_min = 80;
+    env.knobs.b_lat_max = 140;
+    for (int round = 0; round < op_count / 3; round++) begin
+      window = new_window();
+      map_range(env, window, window + 64'hffff);
+      eew = 8 << env.rng.range(0, 3);
+      eb = eew / 8;
+      case (round % 3)
+        // a contiguous store across a page boundary, the error in the burst below it
+        0: begin
+          item = item_of(unit_op(1, eew, eew, 3, 0, 0, 0));
+          item.op.vl = dvl_op_util::vlmax(item.op, env.cfg.vlen);
+          item.op.rs1 = window + 64'h8000 - u64_t'(eb * env.rng.range(1, item.op.vl - 1));
+          k = 0;
+          hit = item.op.rs1 + u64_t'(eb * env.rng.range(0, int'((window + 64'h8000 - item.op.rs1) / u64_t'(eb)) - 1));
+        end
+        // a strided store of one element a line, the error on element k's line
+        1: begin
+          item = item_of(strided_op(1, eew, 1, 0, window + 64'h4000 + u64_t'(eb * env.rng.range(0, 7)), 64));
+          item.op.vl = env.rng.range(3, dvl_op_util::vlmax(item.op, env.cfg.vlen) < 12 ? dvl_op_util::vlmax(item.op, env.cfg.vlen) : 12);
+          k = env.rng.range(0, item.op.vl - 2);
+          hit = item.op.rs1 + u64_t'(64 * k);
+        end
+        // a unit-stride segment store, the error on the line of a segment that starts a line
+        default: begin
+          item = item_of(unit_op(1, eew, eew, 0, 0, 0, 0));
+          item.op.nf = 3'(env.rng.range(1, 3));
+          item.op.vl = dvl_op_util::vlmax(item.op, env.cfg.vlen);
+          skip = 64 / ((int'(item.op.nf) + 1) * eb);
+          if (skip < 1 || 64 % ((int'(item.op.nf) + 1) * eb) != 0 || item.op.vl <= 2 * skip) begin
+            item.op.nf = 3'd1;
+            skip = 64 / (2 * eb);
+          end
+          if (item.op.vl <= 2 * skip) item.op.vl = dvl_op_util::vlmax(item.op, env.cfg.vlen);
+          k = item.op.vl > 2 * skip ? skip : 0;
+          item.op.rs1 = window + 64'h4000;
+          hit = item.op.rs1 + u64_t'(k * (int'(item.op.nf) + 1) * eb);
+        end
+      endcase
+      store_data(env, item);
+      set_error(env, hit, round % 2 == 0, beat_pa);
+      env.add(item);
+      plan_fault(item.op, k);
+
+      // a younger store and load, squashed by the trap and sent again
+      env.add(item_of(fit(env, unit_op(1, 64, 64, 1, 24, 0, window + 64'hc000 + u64_t'(8 * env.rng.range(0, 40))))));
+      env.add(item_of(line_load(env, window + 64'hc000, 256)));
+      add_resume(env, item, k, beat_pa);
+      rounds++;
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    check_exact(env);
+    if (error_responses(env) != rounds)
+      env.fail($sformatf("error_next: %0d error responses for %0d rounds, one each expected", error_responses(env),
+                         rounds));
+  endfunction
+endclass
+
+// whole-register stores and loads at vl = 0 and with vstart above vl, and whole-register stores that
+// trap at an element above vl and resume from there
+class dvl_test_whole_vl0 extends dvl_test_store_base;
+  function dvl_op_item whole(dvl_env env, bit store, int regs, u64_t base);
+    dvl_uop op;
+    op = unit_op(store, 8, 8, 0, 0, 0, base);
+    op.umop = 5'b01000;
+    op.nf = 3'(regs - 1);
+    if (!store) op.width = dvl_op_util::eew_width(8 << env.rng.range(0, 3));
+    op.vsew = 3'(env.rng.range(0, 3));
+    op.vlmul = 3'(env.rng.range(0, 3));
+    return item_of(op);
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    dvl_op_item load;
+    dvl_fix_fault fix;
+    dvl_op_item step;
+    u64_t window;
+    u64_t fault_va;
+    u64_t beat_pa;
+    int regs;
+    int evl;
+    int k;
+    start(env);
+    for (int round = 0; round < 24; round++) begin
+      regs = 1 << (round % 4);
+      window = new_window();
+      fault_va = window + 64'h8000;
+      case ((round / 4) % 3)
+        // vl = 0 stores and loads the whole group
+        0: begin
+          map_range(env, window, window + 64'hffff);
+          item = whole(env, 1, regs, window + 64'h7000 + u64_t'(env.rng.range(0, 2047)));
+          item.op.vl = 0;
+          store_data(env, item);
+          env.add(item);
+          load = whole(env, 0, regs, item.op.rs1 & ~u64_t'(63));
+          load.op.vl = 0;
+          env.add(load);
+        end
+        // vstart above vl starts at vstart and runs to evl
+        1: begin
+          map_range(env, window, window + 64'hffff);
+          item = whole(env, 1, regs, window + 64'h7000 + u64_t'(env.rng.range(0, 2047)));
+          evl = regs * env.cfg.vlenb();
+          item.op.vl = env.rng.range(0, 3);
+          item.op.vstart = env.rng.range(item.op.vl + 1, evl - 1);
+          store_data(env, item);
+          env.add(item);
+          env.add(item_of(line_load(env, item.op.rs1 & ~u64_t'(63), 256)));
+        end
+        // a trap at k above vl, at the start of a page that faults or returns an error, then vstart = k
+        default: begin
+          item = whole(env, 1, regs, 0);
+          evl = regs * env.cfg.vlenb();
+          item.op.vl = env.rng.range(0, 3);
+          k = env.rng.range(4, evl - 1);
+          item.op.rs1 = fault_va - u64_t'(k);
+          if (env.rng.chance(40)) item.op.vstart = env.rng.range(item.op.vl + 1, k);
+          store_data(env, item);
+          map_range(env, window, fault_va - 1);
+          fix = new();
+          fix.pt = pt;
+          fix.va = fault_va;
+          if (round % 2 == 0) begin
+            pt.map(fault_va, next_pa, 0, FLAGS_NO_A);
+            fix.pa = next_pa;
+            next_pa += 64'h1000;
+            fix.remap = 1;
+          end else begin
+            void'(map_page(env, fault_va));
+            set_error(env, fault_va + u64_t'(env.rng.range(0, evl - k - 1)), round % 4 == 1, beat_pa);
+            fix.clear_error = 1;
+            fix.error_pa = beat_pa;
+          end
+          map_range(env, fault_va + 64'h1000, fault_va + 64'h1fff);
+          env.add(item);
+          plan_fault(item.op, k);
+          step = new();
+          step.kind = ITEM_ACTION;
+          step.action = fix;
+          env.add(step);
+          add_sfence(env, 1, fault_va, 0, 0);
+          step = item.clone();
+          step.op = dvl_op_util::clone(item.op);
+          step.op.vstart = k;
+          env.add(step);
+          env.add(item_of(line_load(env, fault_va, 256)));
+        end
+      endcase
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    check_exact(env);
+  endfunction
+endclass
+
+// a store and younger loads of the same physical line through a 4 KB page, a 2 MB and a 1 GB alias, in
+// every direction; every other round the line is first read by an older load whose read is held in
+// memory and which is then flushed, so the younger load must not join that read
+class dvl_alias_round extends dvl_action;
+  u64_t lines[$];
+  int round;
+  int held;
+  int released;
+
+  virtual function void apply(dvl_env env);
+    if (round > 0 && env.knobs.stall_line_en) begin
+      if (env.stall_hit) held++;
+      if (env.stall_released_by_write) released++;
+    end
+    env.knobs.stall_line_en = 0;
+    if (lines.size() > 0 && lines[0] != 0) begin
+      env.knobs.stall_line_en = 1;
+      env.knobs.stall_line = lines[0];
+      env.knobs.stall_from_beat = 0;
+    end
+    if (lines.size() > 0) void'(lines.pop_front());
+    env.stall_hit = 0;
+    env.stall_release = 0;
+    env.stall_released_by_write = 0;
+    env.stall_timed_out = 0;
+    env.stall_release_cycle = -1;
+    round++;
+  endfunction
+endclass
+
+class dvl_test_alias_super extends dvl_test_store_base;
+  localparam u64_t GIGA_VA = 64'h0000_0010_0000_0000;
+  localparam u64_t MEGA_VA = 64'h0000_0012_0000_0000;
+  localparam u64_t PAGE_VA = 64'h0000_0014_0000_0000;
+  localparam u64_t GIGA_PA = 64'h4000_0000;
+
+  u64_t alias_va[3];
+  u64_t alias_pa[3];
+  int stall_rounds;
+  dvl_alias_round between;
+
+  function u64_t va_of(int alias_index, u64_t pa);
+    return alias_va[alias_index] + (pa - alias_pa[alias_index]);
+  endfunction
+
+  function void add_between(dvl_env env);
+    dvl_op_item item;
+    item = new();
+    item.kind = ITEM_ACTION;
+    item.action = between;
+    env.add(item);
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    dvl_uop store;
+    u64_t line;
+    int through;
+    int eew;
+    int lead;
+    start(env);
+    env.knobs.commit_pct = 30;
+    env.knobs.b_lat_min = 20;
+    env.knobs.b_lat_max = 60;
+    env.knobs.rd_lat_min = 8;
+    env.knobs.rd_lat_max = 20;
+    env.knobs.stall_max_cycles = 1500;
+    between = new();
+
+    // one 1 GB leaf, one 2 MB leaf inside it and four 4 KB leaves inside that
+    alias_pa[2] = GIGA_PA;
+    alias_pa[1] = GIGA_PA + (u64_t'(env.rng.range(1, 500)) << 21);
+    alias_pa[0] = alias_pa[1] + (u64_t'(env.rng.range(0, 500)) << 12);
+    alias_va[2] = GIGA_VA;
+    alias_va[1] = MEGA_VA + (u64_t'(env.rng.range(0, 500)) << 21);
+    alias_va[0] = PAGE_VA + (u64_t'(env.rng.range(0, 500)) << 12);
+    pt.map(alias_va[2], alias_pa[2], 2, FLAGS_RW);
+    pt.map(alias_va[1], alias_pa[1], 1, FLAGS_RW);
+    for (int page = 0; page < 4; page++)
+      pt.map(alias_va[0] + (u64_t'(page) << 12), alias_pa[0] + (u64_t'(page) << 12), 0, FLAGS_RW);
+    env.fill_random(alias_pa[0], 4 * 4096);
+
+    for (int round = 0; round < 12; round++) begin
+      through = round % 3;
+      line = alias_pa[0] + 64'h1000 + u64_t'(64 * env.rng.range(0, 127));
+      between.lines.push_back(round % 2 ? line : 0);
+      add_between(env);
+
+      // the held read of an older load, flushed once the memory holds it
+      if (round % 2) begin
+        item = item_of(line_load(env, va_of((through + 1) % 3, line), 64));
+        item.flush_on_stall = 1;
+        env.add(item);
+        stall_rounds++;
+      end
+
+      // the store covers the line in the middle of its burst
+      eew = 8 << env.rng.range(0, 3);
+      store = fit(env, unit_op(1, eew, eew, 3, 8 * env.cfg.vlenb() / (eew / 8), 0, 0));
+      lead = env.rng.range(1, store.vl * (eew / 8) / 2 / 64 + 1) * 64 - (eew / 8) * env.rng.range(0, 3);
+      if (lead < 0) lead = 0;
+      store.rs1 = va_of(through, line) - u64_t'(lead);
+      item = item_of(store);
+      store_data(env, item);
+      env.add(item);
+      env.add(item_of(line_load(env, va_of((through + 1) % 3, line), 64)));
+      env.add(item_of(line_load(env, va_of((through + 2) % 3, line), 64)));
+    end
+    add_between(env);
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    $display("alias_super: %0d of %0d held reads, %0d released by the store's write", between.held, stall_rounds,
+             between.released);
+    if (between.held != stall_rounds) env.fail("alias_super: a read of the aliased line was not held");
+    if (between.released * 2 < stall_rounds)
+      env.fail("alias_super: fewer than half of the held reads were released by the store's write");
+  endfunction
+endclass
+
+// non-idempotent segment loads and stores with an error on a middle field of a middle segment, then
+// resumed at that segment: the fields below the error are accessed again
+class dvl_test_ni_seg_error extends dvl_test_fault_base;
+  u64_t base_of[$];
+  int segment_of[$];
+  u64_t field_pa[$];
+  int field_index[$];
+  int error_field[$];
+  int field_count[$];
+  int rounds;
+
+  function u64_t map_device(u64_t va, int pages);
+    u64_t pa;
+    pa = ni_pa + (u64_t'(ni_pages) << 12);
+    for (int n = 0; n < pages; n++) pt.map(va + (u64_t'(n) << 12), ni_page(), 0, FLAGS_RW);
+    return pa;
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    dvl_op_item again;
+    dvl_clear_error clear;
+    dvl_op_item step;
+    dvl_uop op;
+    u64_t window;
+    u64_t device_pa;
+    u64_t target;
+    u64_t indices[$];
+    u64_t value;
+    longint stride;
+    int pb;
+    int eb;
+    int nf;
+    int segment;
+    int field;
+    int index_eb;
+    int form;
+    apply_plusargs();
+    setup(env);
+    dvl_attr_steps::region(env, 1, ni_pa, 22, 1, 0, 0, 1);
+    mild_backpressure(env);
+    env.knobs.commit_pct = 50;
+    pb = env.cfg.beat_bytes();
+    for (int round = 0; round < 18; round++) begin
+      form = round % 3;
+      nf = 3 + (round / 3) % 6;
+      eb = 1 << env.rng.range(0, nf > 4 ? 2 : 3);
+      op = unit_op(round % 2 == 0, 8 * eb, 8 * eb, 0, 0, 0, 0);
+      op.nf = 3'(nf - 1);
+      op.vl = env.rng.range(3, 6);
+      if (op.vl > dvl_op_util::vlmax(op, env.cfg.vlen)) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+      segment = env.rng.range(1, op.vl - 2);
+      field = env.rng.range(1, nf - 2);
+      window = next_va;
+      next_va += 64'h4000;
+      device_pa = map_device(window, 2);
+
+      // field f of the chosen segment starts a beat, and no earlier field shares that beat
+      target = window + 64'h800;
+      stride = longint'((nf * eb + pb - 1) / pb * pb + pb);
+      case (form)
+        0: op.rs1 = target - u64_t'((segment * nf + field) * eb);
+        1: begin
+          op.mop = 2'b10;
+          op.rs2 = u64_t'(stride);
+          op.rs1 = target - u64_t'(longint'(segment) * stride + longint'(field * eb));
+        end
+        default: begin
+          op.mop = env.rng.chance(50) ? 2'b01 : 2'b11;
+          op.width = 3'b101;
+          op.rs1 = window;
+        end
+      endcase
+      item = item_of(op);
+      if (form == 2) begin
+        index_eb = 2;
+        indices.delete();
+        for (int s = 0; s < dvl_op_util::index_regs(op) * env.cfg.vlenb() / index_eb; s++) begin
+          if (s == segment) value = target - window - u64_t'(field * eb);
+          else value = u64_t'(s < segment ? 128 * s : 128 * s + 64'h1000);
+          indices.push_back(value & 64'hffff);
+        end
+        item.vs2_data.delete();
+        foreach (indices[n]) begin
+          item.vs2_data.push_back(indices[n][7:0]);
+          item.vs2_data.push_back(indices[n][15:8]);
+        end
+      end
+      if (op.store) begin
+        item.vs3_data.delete();
+        repeat (dvl_op_util::data_regs(op) * env.cfg.vlenb()) item.vs3_data.push_back(env.rng.byte8());
+      end
+      env.errs.resp[device_pa + (target - window)] = round % 4 < 2 ? 2'b10 : 2'b11;
+      env.add(item);
+      plan_k(op, segment, device_pa + (target - window) - u64_t'(field * eb), field, nf, eb);
+
+      clear = new();
+      clear.beat_pa = device_pa + (target - window);
+      step = new();
+      step.kind = ITEM_ACTION;
+      step.action = clear;
+      env.add(step);
+      again = item.clone();
+      again.op = dvl_op_util::clone(op);
+      again.op.vstart = segment;
+      env.add(again);
+      rounds++;
+    end
+  endfunction
+
+  function void plan_k(dvl_uop op, int segment, u64_t first_pa, int field, int nf, int eb);
+    base_of.push_back(op.rs1);
+    segment_of.push_back(segment);
+    field_pa.push_back(first_pa);
+    error_field.push_back(field);
+    field_count.push_back(nf);
+    field_index.push_back(eb);
+  endfunction
+
+  // the model traps at the segment, and the device saw fields up to the error twice and the rest once
+  virtual function void final_check(dvl_env env);
+    int seen[$];
+    int index;
+    int count;
+    int want;
+    foreach (base_of[n]) seen.push_back(0);
+    foreach (env.sb.faulted[f]) begin
+      index = -1;
+      foreach (base_of[n]) if (index < 0 && env.sb.faulted[f].op.rs1 == base_of[n]) index = n;
+      if (index < 0) begin
+        env.fail($sformatf("ni_seg_error: an op not planned to fault retired with a fault: %s",
+                           env.sb.faulted[f].op.sprint()));
+        continue;
+      end
+      seen[index]++;
+      if (env.sb.faulted[f].expected.vstart != segment_of[index])
+        env.fail($sformatf("ni_seg_error: the model traps round %0d at segment %0d, planned at %0d", index,
+                           env.sb.faulted[f].expected.vstart, segment_of[index]));
+    end
+    foreach (base_of[n]) begin
+      if (seen[n] != 1) env.fail($sformatf("ni_seg_error: round %0d retired %0d times with a fault", n, seen[n]));
+      for (int f = 0; f < field_count[n]; f++) begin
+        want = f <= error_field[n] ? 2 : 1;
+        count = env.ni.count_at.exists(field_pa[n] + u64_t'(f * field_index[n])) ?
+            env.ni.count_at[field_pa[n]+u64_t'(f*field_index[n])] : 0;
+        if (count != want)
+          env.fail($sformatf("ni_seg_error: round %0d field %0d of segment %0d accessed %0d times, %0d expected",
+                             n, f, segment_of[n], count, want));
+      end
+    end
+    $display("ni_seg_error: %0d rounds, %0d device accesses", rounds, env.ni.accesses);
+  endfunction
+endclass
+
+// a younger load of a line inside a store burst that is still in flight
+class dvl_test_burst_load extends dvl_test_store_base;
+  u64_t store_base[$];
+  u64_t load_base[$];
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    dvl_uop store;
+    u64_t window;
+    u64_t line;
+    int eew;
+    int bytes;
+    start(env);
+    no_backpressure(env);
+    env.knobs.w_ready_pct = 60;
+    env.knobs.b_lat_min = 60;
+    env.knobs.b_lat_max = 100;
+    for (int round = 0; round < op_count / 2; round++) begin
+      window = new_window();
+      map_range(env, window, window + 64'h3fff);
+      eew = 8 << env.rng.range(0, 3);
+      store = unit_op(1, eew, eew, 3, 0, 0, 0);
+      store.vl = dvl_op_util::vlmax(store, env.cfg.vlen);
+      bytes = store.vl * eew / 8;
+      store.rs1 = window + 64'h1000 + u64_t'(eew / 8 * env.rng.range(0, 4096 / (eew / 8) - 1));
+      if (store.rs1 + u64_t'(bytes) > window + 64'h3000) store.rs1 = window + 64'h1000 + u64_t'(eew / 8);
+      item = item_of(store);
+      store_data(env, item);
+      env.add(item);
+      line = (store.rs1 + u64_t'(bytes / 2)) & ~u64_t'(63);
+      env.add(item_of(line_load(env, line, 64)));
+      store_base.push_back(store.rs1);
+      load_base.push_back(line);
+    end
+  endfunction
+
+  // a load accepted before its store completed met the burst in flight
+  virtual function void final_check(dvl_env env);
+    longint store_done;
+    longint load_taken;
+    int met;
+    met = 0;
+    foreach (store_base[n]) begin
+      store_done = -1;
+      load_taken = -1;
+      foreach (env.cpl_ops[c]) if (env.cpl_ops[c].store && env.cpl_ops[c].rs1 == store_base[n]) store_done = env.cpl_cycles[c];
+      foreach (env.dispatch_ops[d])
+      if (!env.dispatch_ops[d].store && env.dispatch_ops[d].rs1 == load_base[n] && load_taken < 0)
+        load_taken = env.dispatch_cycles[d];
+      if (store_done >= 0 && load_taken >= 0 && load_taken < store_done) met++;
+    end
+    $display("burst_load: %0d of %0d loads were accepted while their store was in flight", met, store_base.size());
+    if (met * 2 < store_base.size()) env.fail("burst_load: fewer than half of the loads met their store in flight");
+  endfunction
+endclass
