@@ -410,7 +410,7 @@ module dvl_stb #(
       .row_index(burst_row_index),
       .row_real(burst_row_real),
       .row_pop(burst_row_pop),
-      .row_filled(row_filled),
+      .row_filled(row_filled & {WIN_ROWS{!op_elem_reg}}),
       .row_window(row_window),
       .rotate(burst_rotate),
       .idle(burst_idle)
@@ -474,7 +474,7 @@ module dvl_stb #(
       .row_ready(row_ready),
       .row_index(elem_row_index),
       .row_pop(elem_row_pop),
-      .row_filled(row_filled[0]),
+      .row_filled(row_filled[0] && op_elem_reg),
       .row_data(row_window[8*ROW_BYTES-1:0]),
       .idle(elem_idle)
   );

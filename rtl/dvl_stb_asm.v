@@ -172,14 +172,14 @@ module dvl_stb_asm #(
   reg row_loaded_reg;
   reg [8*ROW_BYTES-1:0] row_reg;
 
-  wire h = q_head_reg;
-  wire [RUN_MAX-1:0] as_mask = q_mask_reg[h*RUN_MAX+:RUN_MAX];
-  wire [RUN_MAX-1:0] as_pend = q_pend_reg[h*RUN_MAX+:RUN_MAX];
-  wire [RUN_MAX*6-1:0] as_ofs = q_ofs_reg[h*RUN_MAX*6+:RUN_MAX*6];
-  wire [RUN_MAX*3-1:0] as_fields = q_field_reg[h*RUN_MAX*3+:RUN_MAX*3];
-  wire [RUN_MAX*GB_W-1:0] as_groups = q_group_reg[h*RUN_MAX*GB_W+:RUN_MAX*GB_W];
-  wire [RUN_MAX-1:0] as_buf = q_buf_reg[h*RUN_MAX+:RUN_MAX];
-  wire [RUN_MAX-1:0] as_half = q_half_reg[h*RUN_MAX+:RUN_MAX];
+  wire head = q_head_reg;
+  wire [RUN_MAX-1:0] as_mask = q_mask_reg[head*RUN_MAX+:RUN_MAX];
+  wire [RUN_MAX-1:0] as_pend = q_pend_reg[head*RUN_MAX+:RUN_MAX];
+  wire [RUN_MAX*6-1:0] as_ofs = q_ofs_reg[head*RUN_MAX*6+:RUN_MAX*6];
+  wire [RUN_MAX*3-1:0] as_fields = q_field_reg[head*RUN_MAX*3+:RUN_MAX*3];
+  wire [RUN_MAX*GB_W-1:0] as_groups = q_group_reg[head*RUN_MAX*GB_W+:RUN_MAX*GB_W];
+  wire [RUN_MAX-1:0] as_buf = q_buf_reg[head*RUN_MAX+:RUN_MAX];
+  wire [RUN_MAX-1:0] as_half = q_half_reg[head*RUN_MAX+:RUN_MAX];
   wire [7:0] as_used = passes_used(as_mask, as_fields);
   wire [2:0] as_pass = as_started_reg ? as_pass_reg : lowest_of_eight(as_used);
   wire [RUN_MAX-1:0] as_entries = pass_entries(as_mask, as_fields, as_pass);
@@ -223,7 +223,7 @@ module dvl_stb_asm #(
     end
   end
 
-  wire as_live = q_valid_reg[h] && row_loaded_reg;
+  wire as_live = q_valid_reg[head] && row_loaded_reg;
   wire row_done = as_live && (row_cand & ~picked) == {RUN_MAX{1'b0}};
   wire pass_done = row_done && as_row == as_hi_group[GB_W-1:RB_LOG];
   wire visit_done = pass_done && as_later == 8'd0;
@@ -243,7 +243,7 @@ module dvl_stb_asm #(
   reg [NADDR*6-1:0] lane_ofs;
   reg [2:0] entry;
   reg [RB_LOG-1:0] row_byte;
-  reg [RB_LOG-1:0] row_word;
+  reg [RB_LOG+2:0] row_word;
   reg [63:0] word;
   reg [63:0] element;
 
@@ -252,7 +252,7 @@ module dvl_stb_asm #(
       entry = lane_entry[l*3+:3];
       lane_ofs[l*6+:6] = as_ofs[entry*6+:6];
       row_byte = as_groups[entry*GB_W+:RB_LOG];
-      row_word = row_byte >> 3;
+      row_word = {3'b000, row_byte} >> 3;
       word = 64'd0;
       for (i = 0; i < ROW_BYTES / 8; i = i + 1) begin
         if (row_word[WORD_W-1:0] == i[WORD_W-1:0]) word = row_reg[i*64+:64];
@@ -343,7 +343,7 @@ module dvl_stb_asm #(
         q_asked_reg[q_tail] <= 1'b0;
       end
       if (q_pop) begin
-        q_valid_reg[h] <= 1'b0;
+        q_valid_reg[head] <= 1'b0;
         q_head_reg <= !q_head_reg;
       end
       q_count_reg <= q_count_reg + {1'b0, q_push} - {1'b0, q_pop};
@@ -393,7 +393,7 @@ module dvl_stb_asm #(
       q_buf_reg[q_tail*RUN_MAX+:RUN_MAX] <= v_buf;
       q_half_reg[q_tail*RUN_MAX+:RUN_MAX] <= v_half;
     end
-    if (as_live) q_pend_reg[h*RUN_MAX+:RUN_MAX] <= as_pend & ~picked;
+    if (as_live) q_pend_reg[head*RUN_MAX+:RUN_MAX] <= as_pend & ~picked;
 
     if (rq_take) begin
       if (!rq_pass_end) begin

@@ -139,19 +139,9 @@ module dvl_stb_elem #(
   output idle;
 
   integer i;
+  integer j;
 
   reg [1:0] eew_reg;
-  reg [7:0] eew_ones;
-
-  always @* begin
-    case (eew_reg)
-      2'd0: eew_ones = 8'h01;
-      2'd1: eew_ones = 8'h03;
-      2'd2: eew_ones = 8'h0f;
-      default: eew_ones = 8'hff;
-    endcase
-  end
-
   // intake; a byte-map line of a segment op is cut into runs of eight elements
   reg ir_valid_reg;
   reg [LINE_W-1:0] ir_line_reg;
@@ -263,48 +253,68 @@ module dvl_stb_elem #(
   wire open_next = open_any && t_two_reg[open_buf] && dr_line_reg == open_line + LINE_ONE;
   wire page_last = dr_vline_reg[5:0] == 6'h3f;
 
-  // a segment joins whole or not at all, so each entry is checked with its own and later fields
-  reg [7:0] span_end;
-  reg span_over;
-  reg [63:0] span_lo;
-  reg [63:0] span_hi;
-  reg [RUN_MAX-1:0] straddle;
-  reg [RUN_MAX-1:0] join_ok;
-  reg [RUN_MAX*64-1:0] elem_mask;
+  // claims hold the first byte of every element in a transaction. the elements of an op share one
+  // width and alignment, so an element meets a transaction exactly where its first byte is claimed
+  wire [63:0] open_claims = open_next ? open_hi : open_lo;
+  reg [RUN_MAX-1:0] elem_hit;
+  reg [63:0] run_starts;
+
+  always @* begin
+    run_starts = 64'd0;
+    for (i = 0; i < RUN_MAX; i = i + 1) begin
+      elem_hit[i] = open_claims[dr_ofs_reg[i*6+:6]];
+      if (dr_left_reg[i]) run_starts = run_starts | (64'd1 << dr_ofs_reg[i*6+:6]);
+    end
+  end
+
+  // the last segment of the run may go on into the next run or the next line
+  wire [2:0] last = highest_of_eight(dr_left_reg);
+  wire [5:0] last_ofs = dr_ofs_reg[last*6+:6];
+  wire [CNT_W-1:0] last_step = dr_step_reg[last*CNT_W+:CNT_W];
+  wire [7:0] last_next = {2'b00, last_ofs} + (8'd1 << eew_reg);
+  wire [7:0] last_end = {2'b00, last_ofs}
+      + (({5'd0, sth_nf - dr_field_reg[last*3+:3]} + 8'd1) << eew_reg);
+  wire last_over = last_end > 8'd64;
+  wire straddle = last_over && !page_last;
+  wire [63:0] tail_from = last_next[7:6] != 2'b00 ? 64'd0 : {64{1'b1}} << last_next[5:0];
+  wire [63:0] tail_to = last_end[7:6] != 2'b00 ? {64{1'b1}} : ~({64{1'b1}} << last_end[5:0]);
+  wire [63:0] spill = last_over ? ~({64{1'b1}} << last_end[5:0]) : 64'd0;
+  wire tail_hit = (tail_from & tail_to & open_claims) != 64'd0;
+  wire spill_hit = (spill & open_hi) != 64'd0;
+  wire last_fail = tail_hit || (straddle && (open_next || !t_two_reg[open_buf] || spill_hit));
+
+  // a segment joins whole, so an element of it that cannot join holds back the whole segment
+  reg [RUN_MAX-1:0] in_last;
+  reg [RUN_MAX-1:0] seg_fail;
 
   always @* begin
     for (i = 0; i < RUN_MAX; i = i + 1) begin
-      span_end = {2'b00, dr_ofs_reg[i*6+:6]}
-          + (({5'd0, sth_nf - dr_field_reg[i*3+:3]} + 8'd1) << eew_reg);
-      span_over = span_end > 8'd64;
-      span_lo = ({64{1'b1}} << dr_ofs_reg[i*6+:6])
-          & (span_end[7:6] != 2'b00 ? {64{1'b1}} : ~({64{1'b1}} << span_end[5:0]));
-      span_hi = span_over ? ~({64{1'b1}} << span_end[5:0]) : 64'd0;
-      straddle[i] = span_over && !page_last;
-      elem_mask[i*64+:64] = {56'd0, eew_ones} << dr_ofs_reg[i*6+:6];
-      if (dr_ni_reg) join_ok[i] = 1'b0;
-      else if (open_same)
-        join_ok[i] = (span_lo & open_lo) == 64'd0
-            && (!straddle[i] || (t_two_reg[open_buf] && (span_hi & open_hi) == 64'd0));
-      else if (open_next) join_ok[i] = (span_lo & open_hi) == 64'd0 && !straddle[i];
-      else join_ok[i] = 1'b0;
+      in_last[i] = dr_step_reg[i*CNT_W+:CNT_W] == last_step;
+      seg_fail[i] = dr_ni_reg || !(open_same || open_next) || (last_fail && in_last[i]);
+      for (j = 0; j < RUN_MAX; j = j + 1) begin
+        if (dr_left_reg[j] && elem_hit[j]
+            && dr_step_reg[j*CNT_W+:CNT_W] == dr_step_reg[i*CNT_W+:CNT_W])
+          seg_fail[i] = 1'b1;
+      end
     end
   end
 
   // entries before the first that cannot join go to the open transaction, the rest start the
-  // next one, which a later entry starting into the next line cuts again
+  // next one, which the last segment cuts again when it starts into the next line
   wire [RUN_MAX-1:0] one = {{RUN_MAX - 1{1'b0}}, 1'b1};
-  wire [RUN_MAX-1:0] fail = dr_left_reg & ~join_ok;
+  wire [RUN_MAX-1:0] fail = dr_left_reg & seg_fail;
   wire [RUN_MAX-1:0] fail_first = fail & (~fail + one);
   wire has_fail = fail != {RUN_MAX{1'b0}};
   wire [RUN_MAX-1:0] below_fail = fail_first - one;
-  wire [RUN_MAX-1:0] alpha = has_fail ? dr_left_reg & below_fail : dr_left_reg;
-  wire new_two = (fail_first & straddle) != {RUN_MAX{1'b0}};
-  wire [RUN_MAX-1:0] after_fail = dr_left_reg & ~below_fail & ~fail_first;
-  wire [RUN_MAX-1:0] cut = new_two ? {RUN_MAX{1'b0}} : after_fail & straddle;
+  wire [RUN_MAX-1:0] joined = has_fail ? dr_left_reg & below_fail : dr_left_reg;
+  wire first_in_last = (fail_first & in_last) != {RUN_MAX{1'b0}};
+  wire new_two = straddle && first_in_last;
+  wire has_cut = straddle && !first_in_last;
+  wire [RUN_MAX-1:0] cut = dr_left_reg & in_last;
   wire [RUN_MAX-1:0] cut_first = cut & (~cut + one);
-  wire has_cut = cut != {RUN_MAX{1'b0}};
-  wire [RUN_MAX-1:0] beta = dr_left_reg & ~alpha & (has_cut ? cut_first - one : {RUN_MAX{1'b1}});
+  wire [RUN_MAX-1:0] started = dr_left_reg & ~joined & (has_cut ? cut_first - one : {RUN_MAX{1'b1}});
+  wire [5:0] fail_ofs = dr_ofs_reg[lowest_of_eight(fail)*6+:6];
+  wire [5:0] cut_ofs = dr_ofs_reg[lowest_of_eight(cut)*6+:6];
 
   wire can_alloc = !t_used_reg[alloc_ptr_reg];
   wire v_ready;
@@ -314,65 +324,68 @@ module dvl_stb_elem #(
   wire alloc = ni_alloc || seg_alloc;
   wire close_open = (decide && (dr_ni_reg || has_fail)) || (op_end && !ir_valid_reg && !dr_valid_reg);
 
-  wire [RUN_MAX-1:0] take_alpha = decide && !dr_ni_reg ? alpha : {RUN_MAX{1'b0}};
-  wire [RUN_MAX-1:0] take_new = ni_alloc ? dr_left_reg : seg_alloc ? beta : {RUN_MAX{1'b0}};
-  wire [RUN_MAX-1:0] left_next = dr_left_reg & ~take_alpha & ~take_new;
+  wire [RUN_MAX-1:0] take_join = decide && !dr_ni_reg ? joined : {RUN_MAX{1'b0}};
+  wire [RUN_MAX-1:0] take_new = ni_alloc ? dr_left_reg : seg_alloc ? started : {RUN_MAX{1'b0}};
+  wire [RUN_MAX-1:0] left_next = dr_left_reg & ~take_join & ~take_new;
 
   assign dr_done = decide && left_next == {RUN_MAX{1'b0}};
 
-  reg [63:0] alpha_bytes;
-  reg [63:0] new_bytes;
+  // entries rise in address, so the starts of a run split at the offsets of its cut entries
+  wire [63:0] below_fail_ofs = has_fail ? ~({64{1'b1}} << fail_ofs) : {64{1'b1}};
+  wire [63:0] below_cut_ofs = has_cut ? ~({64{1'b1}} << cut_ofs) : {64{1'b1}};
+  wire [63:0] join_starts = run_starts & below_fail_ofs;
+  wire [63:0] new_starts = ni_alloc ? run_starts : run_starts & ~below_fail_ofs & below_cut_ofs;
+
+  // the visit of this decision
+  wire [RUN_MAX-1:0] visit = take_join | take_new;
+  wire v_valid = visit != {RUN_MAX{1'b0}};
+  wire [RUN_MAX-1:0] v_buf = (take_join & {RUN_MAX{open_buf}}) | (take_new & {RUN_MAX{alloc_ptr_reg}});
+  wire [RUN_MAX-1:0] v_half = take_join & {RUN_MAX{open_next}};
+
+  // transaction at the issue pointer
+  wire issue = issue_ptr_reg;
+  wire [1:0] busy;
+  wire [RUN_MAX-1:0] issue_rep = t_rep_reg[issue*RUN_MAX+:RUN_MAX];
+  wire [2:0] issue_cur = lowest_of_eight(issue_rep);
+  wire [RUN_MAX-1:0] issue_cur_hot = issue_rep & (~issue_rep + one);
+  wire [5:0] issue_ofs = t_ofs_reg[(issue*RUN_MAX+issue_cur)*6+:6];
+  wire [CNT_W-1:0] issue_step = t_step_reg[(issue*RUN_MAX+issue_cur)*CNT_W+:CNT_W];
+  wire [LINE_W-1:0] issue_line = t_line_reg[issue*LINE_W+:LINE_W];
+  wire issue_ni = t_ni_reg[issue];
+  wire issue_two = t_two_reg[issue];
+
+  assign aw_valid = t_used_reg[issue] && !t_open_reg[issue] && !busy[issue] && !t_aw_done_reg[issue];
+  assign aw_addr = {issue_line, issue_ni ? issue_ofs : 6'd0};
+  assign aw_len = issue_ni ? 8'd0 : issue_two ? LEN_TWO : LEN_ONE;
+  assign aw_single = issue_ni;
+  assign aw_size = issue_ni ? {1'b0, eew_reg} : SIZE_PORT;
+  assign aw_vstart = t_seg_reg[issue*VL_W+:VL_W] + {{VL_W - CNT_W{1'b0}}, issue_step};
+  assign aw_tval = {t_vline_reg[issue*58+:58], issue_ofs};
+  assign aw_page = issue_line[LINE_W-1:6];
+  assign aw_first = issue_line[5:0];
+  assign aw_last = issue_line[5:0] + {5'd0, issue_two};
+
+  // strobes: the element starts of the beat, each spread over its element
+  wire [127:0] issue_claims = {t_claim_hi_reg[issue*64+:64], t_claim_lo_reg[issue*64+:64]};
+  wire [127:0] issue_elem = {64'd0, 64'd1 << issue_ofs};
+  wire [127:0] issue_starts = (issue_ni ? issue_elem : issue_claims) >> (w_beat_reg * BEAT_BYTES);
+  wire w_end = issue_ni || w_beat_reg == (issue_two ? LAST_TWO : LAST_ONE);
+  wire [11:0] issue_ofs_beat = {6'd0, issue_ofs} >> PB_LOG;
+  reg [BEAT_BYTES-1:0] beat_strb;
+  reg [5:0] strb_from;
 
   always @* begin
-    alpha_bytes = 64'd0;
-    new_bytes   = 64'd0;
-    for (i = 0; i < RUN_MAX; i = i + 1) begin
-      if (take_alpha[i]) alpha_bytes = alpha_bytes | elem_mask[i*64+:64];
-      if (take_new[i]) new_bytes = new_bytes | elem_mask[i*64+:64];
+    for (i = 0; i < BEAT_BYTES; i = i + 1) begin
+      strb_from = i[5:0] & ~((6'd1 << eew_reg) - 6'd1);
+      beat_strb[i] = issue_starts[{1'b0, strb_from}];
     end
   end
 
-  // the visit of this decision
-  wire [RUN_MAX-1:0] visit = take_alpha | take_new;
-  wire v_valid = visit != {RUN_MAX{1'b0}};
-  wire [RUN_MAX-1:0] v_buf = (take_alpha & {RUN_MAX{open_buf}}) | (take_new & {RUN_MAX{alloc_ptr_reg}});
-  wire [RUN_MAX-1:0] v_half = take_alpha & {RUN_MAX{open_next}};
-
-  // transaction at the issue pointer
-  wire b = issue_ptr_reg;
-  wire [1:0] busy;
-  wire [RUN_MAX-1:0] b_rep = t_rep_reg[b*RUN_MAX+:RUN_MAX];
-  wire [2:0] b_cur = lowest_of_eight(b_rep);
-  wire [RUN_MAX-1:0] b_cur_hot = b_rep & (~b_rep + one);
-  wire [5:0] b_ofs = t_ofs_reg[(b*RUN_MAX+b_cur)*6+:6];
-  wire [CNT_W-1:0] b_step = t_step_reg[(b*RUN_MAX+b_cur)*CNT_W+:CNT_W];
-  wire [LINE_W-1:0] b_line = t_line_reg[b*LINE_W+:LINE_W];
-  wire b_ni = t_ni_reg[b];
-  wire b_two = t_two_reg[b];
-
-  assign aw_valid = t_used_reg[b] && !t_open_reg[b] && !busy[b] && !t_aw_done_reg[b];
-  assign aw_addr = {b_line, b_ni ? b_ofs : 6'd0};
-  assign aw_len = b_ni ? 8'd0 : b_two ? LEN_TWO : LEN_ONE;
-  assign aw_single = b_ni;
-  assign aw_size = b_ni ? {1'b0, eew_reg} : SIZE_PORT;
-  assign aw_vstart = t_seg_reg[b*VL_W+:VL_W] + {{VL_W - CNT_W{1'b0}}, b_step};
-  assign aw_tval = {t_vline_reg[b*58+:58], b_ofs};
-  assign aw_page = b_line[LINE_W-1:6];
-  assign aw_first = b_line[5:0];
-  assign aw_last = b_line[5:0] + {5'd0, b_two};
-
-  wire [127:0] b_claims = {t_claim_hi_reg[b*64+:64], t_claim_lo_reg[b*64+:64]};
-  wire [127:0] b_elem = {64'd0, {56'd0, eew_ones} << b_ofs};
-  wire [127:0] b_strb = (b_ni ? b_elem : b_claims) >> (w_beat_reg * BEAT_BYTES);
-  wire w_end = b_ni || w_beat_reg == (b_two ? LAST_TWO : LAST_ONE);
-  wire [BEAT_BYTES-1:0] beat_strb = b_strb[BEAT_BYTES-1:0];
-  wire [5:0] b_ofs_beat = b_ofs >> PB_LOG;
-
-  assign w_valid = t_used_reg[b] && t_aw_done_reg[b] && !t_w_done_reg[b];
+  assign w_valid = t_used_reg[issue] && t_aw_done_reg[issue] && !t_w_done_reg[issue];
   assign w_strb  = beat_strb;
 
-  wire ni_more = b_ni && (b_rep & ~b_cur_hot) != {RUN_MAX{1'b0}};
-  wire b_free = b_take && !ni_more;
+  wire ni_more = issue_ni && (issue_rep & ~issue_cur_hot) != {RUN_MAX{1'b0}};
+  wire issue_free = b_take && !ni_more;
   wire asm_idle;
 
   dvl_stb_asm #(
@@ -413,7 +426,7 @@ module dvl_stb_elem #(
       .row_pop(row_pop),
       .row_filled(row_filled),
       .row_data(row_data),
-      .rd_buf(b),
+      .rd_buf(issue),
       .rd_beat(w_beat_reg),
       .rd_data(w_data),
       .busy(busy),
@@ -442,8 +455,8 @@ module dvl_stb_elem #(
         t_open_reg[alloc_ptr_reg] <= seg_alloc && !has_cut;
         alloc_ptr_reg <= !alloc_ptr_reg;
       end
-      if (b_free) begin
-        t_used_reg[b] <= 1'b0;
+      if (issue_free) begin
+        t_used_reg[issue] <= 1'b0;
         issue_ptr_reg <= !issue_ptr_reg;
       end
     end
@@ -484,8 +497,8 @@ module dvl_stb_elem #(
     end
 
     if (decide && !dr_ni_reg && open_any) begin
-      if (open_next) t_claim_hi_reg[open_buf*64+:64] <= open_hi | alpha_bytes;
-      else t_claim_lo_reg[open_buf*64+:64] <= open_lo | alpha_bytes;
+      if (open_next) t_claim_hi_reg[open_buf*64+:64] <= open_hi | join_starts;
+      else t_claim_lo_reg[open_buf*64+:64] <= open_lo | join_starts;
     end
     if (alloc) begin
       t_ni_reg[alloc_ptr_reg] <= ni_alloc;
@@ -493,7 +506,7 @@ module dvl_stb_elem #(
       t_aw_done_reg[alloc_ptr_reg] <= 1'b0;
       t_w_done_reg[alloc_ptr_reg] <= 1'b0;
       t_line_reg[alloc_ptr_reg*LINE_W+:LINE_W] <= dr_line_reg;
-      t_claim_lo_reg[alloc_ptr_reg*64+:64] <= new_bytes;
+      t_claim_lo_reg[alloc_ptr_reg*64+:64] <= new_starts;
       t_claim_hi_reg[alloc_ptr_reg*64+:64] <= 64'd0;
       t_vline_reg[alloc_ptr_reg*58+:58] <= dr_vline_reg;
       t_seg_reg[alloc_ptr_reg*VL_W+:VL_W] <= dr_seg_reg;
@@ -503,22 +516,22 @@ module dvl_stb_elem #(
     end
 
     if (aw_take) begin
-      t_aw_done_reg[b] <= 1'b1;
-      w_beat_reg <= b_ni ? b_ofs_beat[TB_W-1:0] : {TB_W{1'b0}};
+      t_aw_done_reg[issue] <= 1'b1;
+      w_beat_reg <= issue_ni ? issue_ofs_beat[TB_W-1:0] : {TB_W{1'b0}};
     end
     if (w_load) begin
       w_beat_reg <= w_beat_reg + TB_ONE;
-      if (w_end) t_w_done_reg[b] <= 1'b1;
+      if (w_end) t_w_done_reg[issue] <= 1'b1;
     end
     if (b_take && ni_more) begin
-      t_rep_reg[b*RUN_MAX+:RUN_MAX] <= b_rep & ~b_cur_hot;
-      t_aw_done_reg[b] <= 1'b0;
-      t_w_done_reg[b] <= 1'b0;
+      t_rep_reg[issue*RUN_MAX+:RUN_MAX] <= issue_rep & ~issue_cur_hot;
+      t_aw_done_reg[issue] <= 1'b0;
+      t_w_done_reg[issue] <= 1'b0;
     end
   end
 
   assign idle = !ir_valid_reg && !dr_valid_reg && t_used_reg == 2'b00 && asm_idle;
 
-  wire unused_bits = &{1'b0, in_vaddr[5:0], run_seg_bytes, field_regs, b_strb, b_ofs_beat};
+  wire unused_bits = &{1'b0, in_vaddr[5:0], run_seg_bytes, field_regs, issue_starts, issue_ofs_beat};
 
 endmodule

@@ -411,6 +411,8 @@ module dvl_stb_checker #(
     end
   end
 
+  wire unused_bits = &{1'b0, aw_tval[11:0], aw_beat_last, txn_end};
+
   // port d reads in flight never exceed the row buffer
   int reads_open;
 
@@ -450,7 +452,7 @@ bind dvl_stb dvl_stb_checker #(
     .*,
     .rows_held(u_rows.out_reg + u_rows.drop_reg),
     .join_check(u_elem.decide && u_elem.open_any && !u_elem.dr_ni_reg),
-    .join_bytes(u_elem.alpha_bytes),
+    .join_bytes(u_elem.join_starts),
     .join_claims(u_elem.open_next ? u_elem.open_hi : u_elem.open_lo),
     .split_new(u_elem.seg_alloc),
     .split_fields(u_elem.dr_field_reg),
