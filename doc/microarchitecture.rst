@@ -446,7 +446,7 @@ because trackers free when their last beat arrives. The Murphi models in
 
 A flush or a fault cancellation makes every tracker in flight no-merge. A
 store write response makes no-merge only the trackers of the lines it wrote
-(``st_wdone_line``, and the next line with ``st_wdone_two``), so a read of any
+(the page and line range of ``st_wdone_*``), so a read of any
 other line can still be joined. A tracker allocated in the cycle of either
 event is marked as if it had been in flight, and M2 compares its own line
 with the written lines in that cycle, so a hit is refused in the cycle of the
@@ -627,17 +627,15 @@ which every load request passes.
 Store buffer
 ------------
 
-``dvl_stb`` takes the pass-2 lines of the oldest store from ``sp_*`` into a
-gather slot, reads the data rows behind the line over port D, and moves the
-assembled line into a line buffer, which holds the transaction of one or two
-lines being formed or written. Up to ``64 / ROW_BYTES + 1`` rows are in flight for one line.
-The gather slot takes the next line as soon as the line buffer has taken the
-previous one, so the rows of the next transaction are read while the
-previous write waits for its B response.
-
-The unit is built from five modules. ``dvl_stb`` holds the intake, the
-gather slot with its row reads and line assembly, the write awaiting its
-response and the completion. The submodules are listed below.
+``dvl_stb`` writes the oldest store after commit. It takes the pass-2 lines
+of the store on ``sp_*``, reads the store data over port D and issues one
+write transaction at a time on ``st_aw_*`` and ``st_w_*``. A contiguous
+store (unit-stride without fields, whole-register or mask) goes through the
+burst path, which writes each page of the store as INCR bursts of port-wide
+beats. Strided, indexed and segment stores go through the element path,
+which assembles one or two lines per transaction from their elements. A
+store uses one path only, so the two paths share the port D row stream and
+the write channel.
 
 .. list-table::
    :header-rows: 1
@@ -645,166 +643,277 @@ response and the completion. The submodules are listed below.
    * - module
      - instance
      - content
-   * - ``dvl_stb_map``
-     - ``u_map``
-     - line strobes and byte sources of a pass-2 line
-   * - ``dvl_stb_seg``
-     - ``u_seg``
-     - segment gather, one field pass at a time
-   * - ``dvl_stb_join``
-     - ``u_join``
-     - where a gathered run goes: a move into an empty line buffer, a join
-       with the transaction in it, or a split that leaves the rest of the
-       run in the gather slot
-   * - ``dvl_stb_line``
-     - ``u_line``
-     - line buffer, non-idempotent cursor, AW and W channels
+   * - ``dvl_stb``
+     -
+     - intake, the store in the unit, the write awaiting its response, the W
+       register and the completion
+   * - ``dvl_stb_rows``
+     - ``u_rows``
+     - port D requests and the row buffer
+   * - ``dvl_stb_burst``
+     - ``u_burst``
+     - burst path
+   * - ``dvl_stb_elem``
+     - ``u_elem``
+     - element path: runs, their placement in transactions, the
+       transaction buffers' state and their AW and W
+   * - ``dvl_stb_asm``
+     - ``u_elem.u_asm``
+     - element assembly into the transaction buffers
 
-``dvl_stb_map`` turns the payload of a line into line strobes and, for every
-line byte, the byte of a source vector that supplies it. The source vector is
-a window of register-group bytes starting at ``src_base``.
+A line is taken when its age is that of the oldest store, it is not DEAD,
+and the store has neither completed nor ended. A LIVE line goes to the burst
+path when it carries a byte map and the store has no fields, and to the
+element path otherwise. A FAULT or END line, or a LIVE line with
+``sp_last``, ends the store. The store completes once it has ended, every
+transaction has its response, and it is committed and oldest. It completes
+with the fault of its FAULT line if it had one. A write response with an
+error completes the store at once with cause 7 and the vstart and tval of
+the failing transaction, and everything of the store still in the unit is
+dropped, as it is when a flush squashes the store. Port D responses still
+due for a dropped store are dropped by count.
+
+``st_aw_valid`` needs the store committed and oldest and no transaction
+outstanding. The W register takes the beats of the outstanding transaction
+only after its AW handshake, so no beat of a transaction reaches the port
+before its AW, and a transaction prepared behind an outstanding one sends
+nothing.
+
+Row stream
+~~~~~~~~~~
+
+``dvl_stb_rows`` keeps a buffer of rows in request order. A path pushes the
+group rows it needs in the order it uses them, and a row outside the store's
+active bytes takes a slot with no read. Responses fill the slots of their
+requests in order. Every row is rotated on arrival by the store's constant
+offset between memory and register group, modulo ``ROW_BYTES``. A beat then
+reads each of its bytes at its own byte lane from one of two consecutive rows
+of a window at the head of the buffer, so no beat needs a rotation of its
+own. The element path uses no rotation, and the head of the window is then
+the head row.
 
 .. list-table::
    :header-rows: 1
 
-   * - payload
-     - source vector
-     - line byte j
-   * - byte map (unit-stride, whole-register, mask)
-     - group bytes from ``elem`` x EEW - ``ofs``
-     - source byte j, strobe ``map[j]``
-   * - element map (strided, indexed)
-     - group bytes from ``elem`` x EEW, entry i at i x EEW
-     - source byte i x EEW + (j mod EEW) of the valid entry whose element
-       slot holds j
+   * - size
+     - value
+     - server, edge, x_small, x_large, x_narrow
+     - x_wide
+   * - ``WIN_ROWS``, rows of a beat window
+     - PB / ``ROW_BYTES`` + 1, or 2 when PB < ``ROW_BYTES``
+     - 2
+     - 9
+   * - ``DEPTH``, rows buffered or in flight
+     - the power of two not below ``WIN_ROWS`` + 2
+     - 4
+     - 16
 
-Every active element is aligned, so a line byte belongs to at most one entry
-and the element map needs only a compare of the slot bits of each offset.
-The format and the element width are taken from the line (``sp_emap``,
-``sp_eew``) and never from the mode of the oldest store, because a masked
-unit-stride segment store is generated as a strided op with an element map.
+Burst path
+~~~~~~~~~~
 
-A line buffer of a live, idempotent line holds its AW until the next line of
-the op is known. When the next line is live and on a physical line of the
-transaction, its elements join the transaction in element order up to the first one that
-writes a byte already in the buffer (for a segment store, up to the first
-segment that does). A byte map joins whole or not at all. If
-every element joined, the gather slot is free for the line after it.
-Otherwise the gather slot keeps the rest of the run, starting at the
-repeating element, and the buffer is written. An END or FAULT line never
-joins. An indexed store with repeated addresses therefore ends a transaction
-at each repeat, and the transaction records its first active element and
-that element's virtual address for the AXI error report. The join decision
-is registered and acted on only when neither the gather slot nor the line
-buffer changed in the cycle before, which keeps it off the ``sp_ready`` and
-AW paths at the cost of one cycle per transaction.
+Memory byte a of a contiguous store is group byte a + d, with one offset d
+for the whole store, taken from its first line (``sp_elem`` x EEW less the
+address of the line's first active byte). The first line of a store in a
+page starts a burst, and so does a line past the end of the open burst. The
+burst's AWADDR is the beat of the line's first active byte on the line's
+physical page. Its last beat is the lowest of the beat that holds
+``sth_vhi`` (when it lies on this page), the last beat of the page and the
+last beat before the next multiple of 256 x PB bytes. The later lines of the
+page up to that beat add their byte maps to a queue of four lines. A page
+line with no active byte has no pass-2 request, so a beat whose line has no
+entry in the queue is sent with WSTRB low once a later line of the store, or
+its end, has arrived, and waits before that.
 
-Non-idempotent lines are written one element per transaction. A cursor walks
-the elements of the line in element order: by line offset for a byte map, and
-by entry for an element map.
+The rows of a burst run from the window of its first beat to that of its
+last beat. A beat pops PB / ``ROW_BYTES`` rows, or one row after the last
+beat in a row when PB < ``ROW_BYTES``, and the last beat pops its whole
+window. Two transaction slots hold the burst being written and the next
+one, which forms its AW and requests its rows as soon as its first line
+arrives.
+
+A line of a non-idempotent page is written one active element per
+transaction in address order: AWADDR is the element's address, AWLEN is 0
+and AWSIZE is EEW, and the single beat comes from the window of the beat
+that holds the element, with only the element's strobes.
 
 .. list-table::
    :header-rows: 1
 
    * - register
      - content
-   * - ``gat_*``
-     - gather slot: payload, strobes, byte sources, rows requested and
-       received, row data
-   * - ``u_seg``
-     - segment gather: state, field pass, first segment and field, byte
-       fields and window sources, assembled line
-   * - ``u_join``
-     - the registered join decision (``join_*``, ``merge_*``, ``rest_*``),
-       the straddle flags and tail start (``tail_*``, ``head_any_reg``) and
-       the segment spans of the entries (``gat_span_*``)
-   * - ``u_line.lb_*``
-     - line buffer: strobes and data of one or two lines, first element and
-       address, entries and cursor for non-idempotent lines
+   * - ``shift_reg``, ``rotate_reg``, ``lo_row_reg``, ``span_reg``,
+       ``eew_reg``
+     - the offset d in rows and in bytes within a row, the first row of the
+       store's active bytes and the rows up to its last, and EEW
+   * - ``lr_*``
+     - the line being placed, and the element cursor of a non-idempotent
+       line
+   * - ``d_*``
+     - two transactions: physical page, page offset of the first byte,
+       AWLEN, last line, virtual page, vstart, strobes of a single element,
+       first and last row, and whether the AW is taken, the beats are sent,
+       the rows are requested and no later line can join
+   * - ``mq_*``
+     - four line maps: transaction, line in the page and byte map
+   * - ``rq_*``
+     - the next row to request
+   * - ``w_beat_reg``, ``w_left_reg``
+     - the next beat of the head transaction and the beats after it
+
+Element path
+~~~~~~~~~~~~
+
+A line of a strided or indexed store holds up to ``RUN_MAX`` element
+entries. The intake register cuts a byte-map line of a segment store into
+runs of eight elements. Every entry of a run gets its field and segment,
+stepped from ``sp_field`` and ``sp_seg`` (after field nf comes field 0 of the
+next segment), and its group byte, field x FGB + segment x EEW with FGB =
+VLENB x max(1, EMUL). Nothing is multiplied or divided by NF.
+
+The decide register places the entries of one run in a cycle. They join the
+open transaction up to the first segment that cannot join, and the rest
+start the next transaction, which the run's last segment cuts once more when
+it starts into the next line of the page. A run that needs a new transaction
+while both transaction buffers are in use places what it can and keeps the
+rest. The placement rules are given under `Segment stores`_, since for a
+store without fields every element is a segment of its own. A transaction
+keeps as claims the first byte of every element it writes. The elements of a
+store share one width and alignment, so an element meets a transaction
+exactly when its first byte is claimed, and each entry is checked with one
+bit. The claims of a transaction, spread over the element width, are its
+WSTRB.
+
+Two transaction buffers of two lines each hold the transaction being
+written and the one being assembled. A transaction is issued once it is
+closed (a later run does not join it, or the store has ended) and every one
+of its entries is written. A run of a non-idempotent page takes a buffer of
+its own and is written one entry per transaction in entry order, each AW
+after the response to the one before.
+
+``dvl_stb_asm`` writes the placed entries into the buffers at up to NADDR
+elements per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - visit queue
+     - two visits. A visit holds the entries of one run placed in one
+       cycle, with their line offsets, fields, group bytes and the buffer
+       and line of their transaction
+   * - row requests
+     - for every field of a visit in turn, the rows from that of its first
+       entry to that of its last, visit after visit
+   * - row register
+     - the next row of the stream
+   * - lanes
+     - up to NADDR entries of the field in that row, all for one buffer
+       line. Each picks its element from the row by its group byte and
+       replicates it over 64 bits
+   * - write
+     - each lane writes its element under an EEW-byte enable at its line
+       offset
+
+A visit takes one cycle per row of every field it holds, and more when a row
+holds more than NADDR of its entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - content
+   * - ``ir_*``
+     - the line at the intake and the part of it that forms the next run
+   * - ``dr_*``
+     - the run being placed: entries left, line offsets, fields, segment
+       steps and group bytes
+   * - ``t_*``
+     - two transactions: physical line, two-line flag, claims of each line,
+       virtual line, first segment, entry offsets and segment steps, the
+       entries that report a fault (the first one, or every entry left of a
+       non-idempotent run), and whether the AW is taken and the beats are
+       sent
+   * - ``u_asm.q_*``
+     - the visit queue
+   * - ``u_asm.row_reg``, ``u_asm.lane_*``
+     - the row register and the lanes
+   * - ``u_asm.data_reg``
+     - the two transaction buffers, 256 bytes
+
+The unit keeps the store and its write in these registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - content
+   * - ``op_*``, ``fault_*``
+     - the store in the unit: age, path, ended, and the cause, vstart and
+       tval of its FAULT line
    * - ``txn_*``
-     - the write awaiting its B: age, first element and address, last flag
-       and its lines (``st_wdone_*``)
+     - the write awaiting its response: vstart, tval, page and its first and
+       last line (``st_wdone_*``)
+   * - ``w_*``
+     - the W register
    * - ``cpl_*``
      - the completion presented on ``st_cpl_*``
+   * - ``stop_*``
+     - the completed store whose later lines are dropped
+
+A failing transaction reports the element of its first active byte for a
+burst, the segment (element) of the entry that started it for an element
+transaction, and its own element for a non-idempotent write, each with the
+virtual address of that first byte. ``perf_store`` (``make perf``) measures
+the server drain of unit-stride stores at LMUL=8 at 10.4 bytes a cycle.
 
 Segment stores
 ~~~~~~~~~~~~~~
 
-A line of a segment store holds elements in flat order s x NF + f, and
-field f of segment s is element s of the register group at ``vs3`` + f x
-max(1, EMUL). ``dvl_stb_seg`` gathers such a line one field at a time. In
-the cycle after the line enters the gather slot, the first active flat
-element is divided by NF as a product with the reciprocal of NF, which is
-exact for every index below 2^VL_W, giving its segment s0 and field f0. In
-the next cycle every line byte is given its field and its byte in a field
-window that starts at segment s0. The element step k of a byte from the
-first active element is below 64, so (f0 + k) div NF needs only the
-product of a 7-bit value and a 14-bit reciprocal. Each field then takes one
-pass: the rows behind its bytes in the window at group byte f x max(1, EMUL)
-x VLENB + s0 x EEW are read over port D, and its bytes are copied into the
-line. A pass with no bytes ends in the
-cycle after it starts. A line of NF fields therefore takes 2 cycles plus NF
-passes of at least 2 cycles each before it reaches the line buffer.
+Field f of segment s is element s of the register group at ``vs3`` + f x
+max(1, EMUL), so the entries of one run lie in up to NF field groups. The
+assembler writes a visit one field at a time, and a field's entries lie in
+consecutive segments, so each field pass reads the few rows behind them. A
+run of eight elements of NF fields thus reads about NF rows, and a line of
+8-bit elements about 64 / max(1, 8 / NF) rows.
 
-The segment and field of the first active element travel with the line, the
-transaction and the non-idempotent cursor, so an AXI error or a pass-2 fault
-reports the segment as vstart and the address of the first byte that field
-has in the failing transaction as tval. A run that is split at a repeated
-byte moves the segment and field on by the entries left behind.
+A segment joins a transaction whole or not at all, and the transaction's
+lines are fixed when it starts:
 
-A segment that runs past the end of its line into the next line of the same
-page is written with that line as one two-line transaction (``st_aw_two``),
-and it always starts a transaction. At the start of the first field pass,
-``dvl_stb_seg`` marks every line byte whose segment ends past the line, which
-is the case when its element start plus the bytes of its own and the later
-fields exceeds 64. The marked bytes are always the last elements of a run.
+.. list-table::
+   :header-rows: 1
 
-When a run with marked bytes after unmarked ones moves into an empty line
-buffer, the buffer takes only the unmarked elements and the gather slot keeps
-the marked ones as the rest of the run, as it does after a repeated byte.
-The marked elements cannot join that transaction, so it is written first,
-and they then move alone into the line buffer, which now holds two lines.
-Runs on the first line join it while they repeat no byte. Runs on the second
-line join its upper half in element order up to the first segment that
-repeats a byte or runs into the line after. The burst has
-2 x BEATS beats, and its write response names the first line with
-``st_wdone_two`` set, so trk marks the trackers of both lines no-merge.
+   * - run and segment
+     - placement
+   * - run on the transaction's first line
+     - a segment joins when none of its elements is claimed there
+   * - run on the second line of a two-line transaction
+     - the same against the second line's claims. A segment that starts
+       into the next line does not join
+   * - the run's last segment continues past the run
+     - its later fields, which come in the next run after a cut at
+       ``RUN_MAX`` entries, must be unclaimed too. They are checked as a
+       byte range, from the end of its last entry to the end of the
+       segment
+   * - the run's last segment starts into the next line of its page
+     - it joins only a two-line transaction on this line whose second line
+       leaves its bytes there unclaimed, and otherwise starts a two-line
+       transaction (AWLEN = 2 x BEATS - 1)
+   * - a segment that starts into the next page
+     - its bytes on this page go with this line, and its fields on the next
+       page start the next transaction
+   * - run on any other line
+     - the run starts a new transaction
 
-A segment joins a transaction whole or not at all. Every entry of a segment
-run is therefore checked against the transaction with its span, the bytes
-from its element start to the end of its segment, which take in its own and
-every later field. The first field of a segment has the widest span, so a
-field that repeats a byte stops the run at the first field of its segment.
-This also holds when the repeating field comes in the next run, which
-happens when a run ends at ``RUN_MAX`` flat elements inside a segment. The
-spans are registered from the byte fields of ``dvl_stb_seg`` in the cycle
-after they are formed, the part within the line as a byte mask and the part
-past the line as the span end. The part of a span past the line is checked against
-the second line when the transaction already holds two lines. Otherwise it
-needs no check, because the segment is marked and starts its own
-transaction, or it straddles a page and writes its second part in the next
-transaction.
+A new transaction starts at the first entry of a segment, except for the
+part of a segment on a new page, and the store buffer checker asserts this
+(``split_whole``). A segment whose last fields come in the next run joins
+with its first fields, because the check of those fields covers the rest of
+the segment, and no later segment can be placed in between.
 
-The line buffer takes a segment run as known only after its marks and spans
-are set, and the join decision counts only from the cycle after, because a
-marked element or a span can stop a join that the elements alone would
-allow.
-
-Whether a run holds marked and unmarked bytes, and where its marked
-elements start, are registered for the move into the line buffer, to keep
-them off ``sp_ready`` and the segment split. These registers lag the run by
-one cycle, and a new line clears the flags. This is safe because a segment
-line takes at least two field passes after the marks are set, and the line
-buffer is busy for more than a cycle after a split. The store buffer checker
-asserts it (``straddle_settled``): whenever a run moves into the line buffer,
-the cut and two-line decisions taken from the registers equal those of the
-run in that cycle, and so does the tail start of a cut. The line buffer is 128 bytes of flops, and its beat
-counter covers both lines.
-
-A segment that straddles a 4 KB page is not marked. Each part is written with
-the transaction of its own line, so an AXI error on the second part is
-reported with vstart at that segment after its first part has been written,
-as the specification allows.
+A non-idempotent segment store is written one field per transaction, so an
+error on field f reports its segment after the fields below f have been
+written, and the resume writes them again.
 
 Non-idempotent requests
 -----------------------
