@@ -164,11 +164,12 @@ module dvl_stb_asm #(
   assign row_valid = q_valid_reg[rq_slot_reg] && !q_asked_reg[rq_slot_reg] && !purge;
   assign row_index = rq_row;
 
-  // assembly of the head visit, one row at a time
-  reg as_started_reg;
+  // assembly of the head visit, one row at a time. the pass and its rows are registered, and the
+  // first pass of a visit is set up while the visit before it ends or in a cycle of its own
+  reg as_ready_reg;
   reg [2:0] as_pass_reg;
-  reg as_row_on_reg;
   reg [GROW_W-1:0] as_row_reg;
+  reg [GROW_W-1:0] as_end_reg;
   reg row_loaded_reg;
   reg [8*ROW_BYTES-1:0] row_reg;
 
@@ -181,21 +182,31 @@ module dvl_stb_asm #(
   wire [RUN_MAX-1:0] as_buf = q_buf_reg[head*RUN_MAX+:RUN_MAX];
   wire [RUN_MAX-1:0] as_half = q_half_reg[head*RUN_MAX+:RUN_MAX];
   wire [7:0] as_used = passes_used(as_mask, as_fields);
-  wire [2:0] as_pass = as_started_reg ? as_pass_reg : lowest_of_eight(as_used);
-  wire [RUN_MAX-1:0] as_entries = pass_entries(as_mask, as_fields, as_pass);
-  wire [2:0] as_lo = lowest_of_eight(as_entries);
-  wire [2:0] as_hi = highest_of_eight(as_entries);
-  wire [GB_W-1:0] as_lo_group = as_groups[as_lo*GB_W+:GB_W];
-  wire [GB_W-1:0] as_hi_group = as_groups[as_hi*GB_W+:GB_W];
-  wire [GROW_W-1:0] as_row = as_row_on_reg ? as_row_reg : as_lo_group[GB_W-1:RB_LOG];
-  wire [7:0] as_later = as_used & ~((8'd2 << as_pass) - 8'd1);
+  wire [RUN_MAX-1:0] as_entries = pass_entries(as_mask, as_fields, as_pass_reg);
+  wire [7:0] as_later = as_used & ~((8'd2 << as_pass_reg) - 8'd1);
+
+  // next pass of the head visit
+  wire [2:0] next_pass = lowest_of_eight(as_later);
+  wire [RUN_MAX-1:0] next_entries = pass_entries(as_mask, as_fields, next_pass);
+  wire [GB_W-1:0] next_lo_group = as_groups[lowest_of_eight(next_entries)*GB_W+:GB_W];
+  wire [GB_W-1:0] next_hi_group = as_groups[highest_of_eight(next_entries)*GB_W+:GB_W];
+
+  // first pass of the visit coming up: the head until it is set up, then the one behind it
+  wire up_slot = as_ready_reg ? !head : head;
+  wire [RUN_MAX-1:0] up_mask = q_mask_reg[up_slot*RUN_MAX+:RUN_MAX];
+  wire [RUN_MAX*3-1:0] up_fields = q_field_reg[up_slot*RUN_MAX*3+:RUN_MAX*3];
+  wire [RUN_MAX*GB_W-1:0] up_groups = q_group_reg[up_slot*RUN_MAX*GB_W+:RUN_MAX*GB_W];
+  wire [2:0] up_pass = lowest_of_eight(passes_used(up_mask, up_fields));
+  wire [RUN_MAX-1:0] up_entries = pass_entries(up_mask, up_fields, up_pass);
+  wire [GB_W-1:0] up_lo_group = up_groups[lowest_of_eight(up_entries)*GB_W+:GB_W];
+  wire [GB_W-1:0] up_hi_group = up_groups[highest_of_eight(up_entries)*GB_W+:GB_W];
 
   reg [RUN_MAX-1:0] row_cand;
 
   always @* begin
     for (i = 0; i < RUN_MAX; i = i + 1) begin
       row_cand[i] = as_pend[i] && as_entries[i]
-          && as_groups[i*GB_W+RB_LOG+:GROW_W] == as_row;
+          && as_groups[i*GB_W+RB_LOG+:GROW_W] == as_row_reg;
     end
   end
 
@@ -223,10 +234,12 @@ module dvl_stb_asm #(
     end
   end
 
-  wire as_live = q_valid_reg[head] && row_loaded_reg;
+  wire as_setup = q_valid_reg[head] && !as_ready_reg;
+  wire as_live = q_valid_reg[head] && as_ready_reg && row_loaded_reg;
   wire row_done = as_live && (row_cand & ~picked) == {RUN_MAX{1'b0}};
-  wire pass_done = row_done && as_row == as_hi_group[GB_W-1:RB_LOG];
+  wire pass_done = row_done && as_row_reg == as_end_reg;
   wire visit_done = pass_done && as_later == 8'd0;
+  wire up_load = as_setup || (visit_done && q_valid_reg[!head]);
   wire row_load = row_filled && (!row_loaded_reg || row_done);
 
   assign q_pop   = visit_done;
@@ -333,8 +346,7 @@ module dvl_stb_asm #(
       rq_slot_reg <= 1'b0;
       rq_started_reg <= 1'b0;
       rq_row_on_reg <= 1'b0;
-      as_started_reg <= 1'b0;
-      as_row_on_reg <= 1'b0;
+      as_ready_reg <= 1'b0;
       row_loaded_reg <= 1'b0;
       lane_valid_reg <= {NADDR{1'b0}};
     end else begin
@@ -363,18 +375,8 @@ module dvl_stb_asm #(
         end
       end
 
-      if (row_done) begin
-        if (!pass_done) begin
-          as_started_reg <= 1'b1;
-          as_row_on_reg  <= 1'b1;
-        end else if (!visit_done) begin
-          as_started_reg <= 1'b1;
-          as_row_on_reg  <= 1'b0;
-        end else begin
-          as_started_reg <= 1'b0;
-          as_row_on_reg  <= 1'b0;
-        end
-      end
+      if (as_setup) as_ready_reg <= 1'b1;
+      else if (visit_done) as_ready_reg <= q_valid_reg[!head];
       if (row_load) row_loaded_reg <= 1'b1;
       else if (row_done) row_loaded_reg <= 1'b0;
 
@@ -404,13 +406,16 @@ module dvl_stb_asm #(
       end
     end
 
-    if (row_done) begin
-      if (!pass_done) begin
-        as_row_reg  <= as_row + GROW_ONE;
-        as_pass_reg <= as_pass;
-      end else begin
-        as_pass_reg <= lowest_of_eight(as_later);
-      end
+    if (up_load) begin
+      as_pass_reg <= up_pass;
+      as_row_reg  <= up_lo_group[GB_W-1:RB_LOG];
+      as_end_reg  <= up_hi_group[GB_W-1:RB_LOG];
+    end else if (pass_done) begin
+      as_pass_reg <= next_pass;
+      as_row_reg  <= next_lo_group[GB_W-1:RB_LOG];
+      as_end_reg  <= next_hi_group[GB_W-1:RB_LOG];
+    end else if (row_done) begin
+      as_row_reg <= as_row_reg + GROW_ONE;
     end
     if (row_load) row_reg <= row_data;
 
@@ -425,7 +430,9 @@ module dvl_stb_asm #(
     end
   end
 
-  wire unused_bits = &{1'b0, rq_lo_group, rq_hi_group, as_lo_group, as_hi_group, row_word};
+  wire unused_bits = &{
+    1'b0, rq_lo_group, rq_hi_group, next_lo_group, next_hi_group, up_lo_group, up_hi_group, row_word
+  };
 
   assign idle = q_count_reg == 2'd0 && lane_valid_reg == {NADDR{1'b0}} && !row_loaded_reg;
 

@@ -84,6 +84,10 @@ module dvl_stb_checker #(
     sp_take,
     aw_tval,
     rows_held,
+    row_load,
+    row_preg,
+    row_pop,
+    row_filled,
     join_check,
     join_bytes,
     join_claims,
@@ -164,6 +168,10 @@ module dvl_stb_checker #(
   input sp_take;
   input [63:0] aw_tval;
   input [CNT_W-1:0] rows_held;
+  input row_load;
+  input [PREG_W-1:0] row_preg;
+  input [$clog2(WIN_ROWS+1)-1:0] row_pop;
+  input [WIN_ROWS-1:0] row_filled;
   input join_check;
   input [63:0] join_bytes;
   input [63:0] join_claims;
@@ -248,8 +256,7 @@ module dvl_stb_checker #(
   // rows are read only from the register groups of the op
   rows_in_group :
   assert property (@(posedge clk) disable iff (rst)
-      m_lrdd_valid && op_valid_reg
-      |-> int'(PREG_W'(m_lrdd_preg - sth_vs3)) < ((int'(sth_nf) + 1) << sth_emul));
+      row_load |-> op_valid_reg && int'(PREG_W'(row_preg - sth_vs3)) < ((int'(sth_nf) + 1) << sth_emul));
 
   // the entries of an element run never share a byte
   function automatic int count_ones(input logic [63:0] bits);
@@ -411,6 +418,15 @@ module dvl_stb_checker #(
     end
   end
 
+  // a path takes only rows that have arrived
+  function automatic int filled_rows(input logic [WIN_ROWS-1:0] filled);
+    filled_rows = 0;
+    for (int k = 0; k < WIN_ROWS; k++) if (filled[k] && filled_rows == k) filled_rows++;
+  endfunction
+
+  rows_pop_filled :
+  assert property (@(posedge clk) disable iff (rst) int'(row_pop) <= filled_rows(row_filled));
+
   wire unused_bits = &{1'b0, aw_tval[11:0], aw_beat_last, txn_end};
 
   // port d reads in flight never exceed the row buffer
@@ -451,6 +467,10 @@ bind dvl_stb dvl_stb_checker #(
 ) u_stb_checker (
     .*,
     .rows_held(u_rows.out_reg + u_rows.drop_reg),
+    .row_load(u_rows.rq_load),
+    .row_preg(u_rows.push_preg),
+    .row_pop(u_rows.pop_count),
+    .row_filled(u_rows.head_filled),
     .join_check(u_elem.decide && u_elem.open_any && !u_elem.dr_ni_reg),
     .join_bytes(u_elem.join_starts),
     .join_claims(u_elem.open_next ? u_elem.open_hi : u_elem.open_lo),
