@@ -299,7 +299,8 @@ module dvl_stb_checker #(
       split_new && !split_page_start |-> field_at(split_fields, split_first) == 3'd0);
 
   // transaction shapes: a single element at its own address, or beats of the port size that stay
-  // inside one page and one run of 256 beats; element transactions are one or two whole lines
+  // inside one page, and for a contiguous store inside one run of 256 beats; element transactions
+  // are one or two whole lines
   wire [PA_W-1:0] aw_beat = st_aw_addr >> PB_LOG;
   wire [PA_W-1:0] aw_beat_last = aw_beat + PA_W'(st_aw_len);
 
@@ -309,7 +310,8 @@ module dvl_stb_checker #(
       && (st_aw_addr & ((PA_W'(1) << st_aw_size) - 1)) == '0
       : st_aw_size == AXI_SIZE[2:0] && st_aw_addr[PB_LOG-1:0] == '0
       && aw_beat[PA_W-1:12-PB_LOG] == aw_beat_last[PA_W-1:12-PB_LOG]
-      && aw_beat[PA_W-1:8] == aw_beat_last[PA_W-1:8]));
+      && (op_elem_reg || aw_beat[PA_W-1:8] == aw_beat_last[PA_W-1:8])))
+  else $error("aw addr=%h len=%0d single=%0d size=%0d", st_aw_addr, st_aw_len, st_aw_single, st_aw_size);
 
   aw_element_shape :
   assert property (@(posedge clk) disable iff (rst)
