@@ -41,8 +41,10 @@ and the models of its neighbours, all written as classes in ``dv/tb/env``:
        walk that read the table before software changed it)
    * - AXI4 memory
      - reorders read responses across IDs, stalls every channel, returns
-       SLVERR or DECERR by beat address, and has a fixed-latency mode for
-       the performance tests (see `Performance`_)
+       SLVERR or DECERR by beat address, checks every W beat against its
+       own AW (see `Write checks of the memory`_), can hold AWREADY low
+       until it has seen WVALID, and has a fixed-latency mode for the
+       performance tests (see `Performance`_)
 
 Every model starts from random contents, and the RTL starts from random
 flop values (``+verilator+rand+reset+2``) before its reset.
@@ -92,12 +94,15 @@ translation is caught even where the two pages hold the same bytes.
   for the loads accepted before that fence. The leaf must pass the load
   permission checks, and the line must lie in neither a no-load nor a
   non-idempotent region. The monitor counts these reads as ``stale_reads``.
-* For each store, the model lists its write transactions in order (AWADDR,
-  AWLEN, AWSIZE and whether it is a non-idempotent element), up to and
-  including the one that fails. Each AW must be the next transaction of the
+* For each store, the model lists its write transactions in order, up to
+  and including the one that fails, each with AWADDR, AWLEN, AWSIZE, whether
+  it is a non-idempotent element, and the bytes it carries with WSTRB high
+  (see `Store transactions`_). Each AW must be the next transaction of the
   oldest store that has transactions left, after that store's commit, with
-  ``AWCACHE`` 0011 for lines and 0000 for elements. A store must issue all
-  of its transactions before it completes, and a squashed store none.
+  ``AWCACHE`` 0011 for bursts and lines and 0000 for elements. Once all the
+  beats of a transaction have arrived, the strobe of every byte lane of
+  every beat must match the listed bytes. A store must issue all of its
+  transactions before it completes, and a squashed store none.
 
 The check was shown to fail on planted faults in a copy of the testbench whose
 memory model reported a wrong address to the monitor while serving the right
@@ -122,10 +127,91 @@ attributes of a line are checked against the table as it stands. The monitor
 takes the walker model's answers as correct.
 
 ``dv/checkers/dvl_port_checker.sv`` checks the top-level ports: handshake
-stability on every channel, quiet ports during reset, one write transaction
+stability on every channel, quiet ports during reset, write bursts that
+start port-aligned and stay in their page, one write transaction
 outstanding, no read of a line already outstanding, and CSR changes only
 while idle. Each unit has its own bound checker in ``dv/checkers`` for its
 internal channels and invariants.
+
+Store transactions
+~~~~~~~~~~~~~~~~~~
+
+The model performs a store in two passes, as the unit does. The first pass
+translates and checks every active element (segment) from vstart up to the
+first fault k, and the second forms the write transactions of the elements
+below k in element order. Contiguous stores (unit-stride without fields,
+whole-register and mask stores) are written as bursts, and strided, indexed
+and every segment store as lines. An element in a non-idempotent region is
+always a transaction of its own. PB is the bytes of one beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - transaction
+     - AWADDR
+     - AWLEN
+     - AWSIZE
+   * - burst of a contiguous store
+     - the beat, aligned to PB, that holds the lowest active byte not yet
+       written
+     - up to the beat that holds the lowest of the store's last active byte
+       below k, the last byte of the page and the last byte of the aligned
+       block of 256 x PB bytes
+     - log2(PB)
+   * - line of an element store
+     - line address
+     - BEATS - 1, or 2 x BEATS - 1 for a segment that straddles a line
+       inside its page
+     - log2(PB)
+   * - non-idempotent element
+     - element address
+     - 0
+     - log2(EB)
+
+WSTRB is high exactly for the active bytes below k that the transaction
+carries. Prestart, masked-off and tail bytes inside a burst have their
+strobes low, a beat of a burst without an active byte is still expected,
+and a page without an active byte gets no burst, so it may be unmapped. The
+lines of an element store are joined under the rule of :doc:`interface`
+(Writes): a transaction takes the line, or the two lines, of its first
+element (segment), and each following active element (segment) joins while
+all its bytes fall in those lines and none of them is taken already.
+
+A transaction fails when any of its beats lies on an error beat of the map,
+whether or not that beat carries an active byte. The model then expects the
+store to trap with cause 7, vstart at the first active element (segment) of
+the failing transaction and tval at the virtual address of that element's
+(field's) first byte in it, every earlier transaction written and nothing of
+the failing one or after it. A failing transaction below k is reported in
+place of the fault at k. A non-idempotent segment store that fails on field
+f of segment s therefore traps at s after the fields below f have been
+written, and its resumption writes them again.
+
+Write checks of the memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory performs a write once its AW and all its beats have arrived, and
+leaves memory unchanged when any beat of it is on the error map. It takes
+AWLEN up to 255 at any port-aligned address and checks every transaction
+against AXI and the write rules of :doc:`interface`:
+
+* an AW of the port's width starts at a port-aligned address and stays in
+  its 4 KB page, and a narrower one is a single beat aligned to its size;
+* WLAST is high on beat AWLEN of the transaction the beat belongs to and on
+  no other beat;
+* a W beat may arrive before its AW, but never while the B of the previous
+  transaction is still to be taken, so a transaction prepared behind a
+  failing one cannot put a beat on the port;
+* once the unit is idle, no beat waits for an AW and every AW has had all
+  its beats.
+
+With ``aw_wait_w`` set, AWREADY stays low until WVALID has been seen for a
+transaction whose AW has not been taken, which AXI allows a slave to do.
+The unit must then send W beats ahead of the AW handshake without waiting
+for AWREADY. The memory counts the transactions whose first beat arrived
+ahead of their AW, the cycles inside a burst in which an offered beat waited
+for WREADY or no beat was offered, and the lane model counts the cycles
+inside a burst in which a port D request waited for its ready.
 
 Tests
 -----
@@ -374,6 +460,74 @@ reported but do not fail the target.
        must finish before the read is released in every round where the
        read was issued before the store had drained, and that must happen
        in at least half of the rounds
+   * - ``burst_error``
+     - SLVERR or DECERR, in turn, on the first, a middle and the last beat
+       of a contiguous store's burst: a store inside one block, either burst
+       of a store cut at a page boundary, and in the 64-bit port builds
+       either burst of a store cut at a block of 256 beats inside a page.
+       Unit-stride stores at LMUL 8 (some masked), whole-register and mask
+       stores take turns, some from vstart > 0. The test computes the
+       element each store must trap at from its geometry and checks it
+       against the model, then resumes the store from there with the error
+       cleared, and requires exactly one error response per store
+   * - ``error_next``
+     - an error response on a transaction whose store has a next one to
+       prepare (the lower burst of a contiguous store across a page, one
+       line of a strided store, or a line that a segment starts), with
+       write responses 80 to 140 cycles late, followed by a younger store
+       and load and by the resumption. No beat of the prepared transaction
+       may reach the port (see `Write checks of the memory`_)
+   * - ``masked_sparse``
+     - masked unit-stride stores of every EEW and LMUL 1 to 8 with 3%, 10%
+       or 25% of the elements active, one element, the two ends, or
+       elements several beats apart, from bases off the port width and often
+       vstart > 0, each followed by a load. One in five straddles an
+       unmapped page whose elements are all masked off or prestart. Some
+       beat of a burst must carry no strobe
+   * - ``burst_stall``
+     - unit-stride stores at LMUL 8 and whole-register stores among loads,
+       with WREADY high in 35% of the cycles and port D ready in 30% and
+       answering up to 16 cycles late. A beat must have waited for WREADY
+       and a port D request for its ready while a burst was part-way
+       through, and some burst must have four beats or more
+   * - ``aw_after_w``
+     - 200 generated ops of every class, two thirds of them stores, with the
+       memory holding AWREADY until it sees WVALID. At least a quarter of
+       the write transactions must have a beat taken ahead of their AW
+   * - ``store_flush``
+     - a store held uncommitted behind an older LMUL 8 store that drains
+       with write responses 40 to 120 cycles late, flushed at a random time
+       after its dispatch or, in every other round, 1 to 80 cycles after it
+       became the oldest store. Contiguous, strided and segment stores take
+       turns, and the copy sent again and a load of its bytes follow
+   * - ``reset_burst``
+     - reset while a write burst has taken some of its beats, then an op
+       offered in the first cycle after reset, over LMUL 8 stores and loads
+       with WREADY high half the time
+   * - ``whole_vl0``
+     - whole-register stores and loads of 1 to 8 registers at vl = 0,
+       stores from vstart above vl, and stores that trap at an element
+       above vl on a page without the A bit or on an error beat and resume
+       from that element, each checked against the model's fault
+   * - ``alias_super``
+     - a store through a 4 KB page, a 2 MB or a 1 GB superpage, in turn,
+       followed by loads of the same physical line through the two other
+       mappings, with slow commits. In every other round an older load of
+       the line through another mapping has its read held in memory and is
+       flushed, and the store's burst covers the line in its middle, so the
+       younger load must not join the held read. Every held read must be
+       released, at least half of them by the store's write
+   * - ``ni_seg_error``
+     - unit-stride, strided and indexed segment loads and stores of 3 to 8
+       fields in a non-idempotent region, with SLVERR or DECERR on a middle
+       field of a middle segment, each resumed at that segment. The model
+       must trap at the segment, and the device must see every field up to
+       the failing one twice and the fields above it once
+   * - ``burst_load``
+     - a younger byte load of a line in the middle of an LMUL 8 store whose
+       burst drains with WREADY high 60% of the time and write responses 60
+       to 100 cycles late. At least half of the loads must be accepted before
+       their store completes
    * - ``cases``
      - the bare-metal programs run on QEMU (see `Reference programs`_), one
        op at a time from the memory and registers QEMU started with; seeds 3
@@ -587,7 +741,9 @@ measured stream, both cycles included, and a stream has at least 64 ops.
 Load bandwidth is the R beats in the window divided by its length. A gather
 rate is the active elements of the stream divided by the same window. The
 store drain counts the bytes whose strobe is high from the first to the
-last W beat. A test that needs a translation before it measures first runs
+last W beat. The triad counts the bytes of its R beats and the bytes whose
+strobe is high, over a window from its first R or W beat to its last one,
+and also gives the window's cycles per iteration. A test that needs a translation before it measures first runs
 a one-element load, and counting starts once that load has drained.
 
 .. list-table::
@@ -625,6 +781,10 @@ a one-element load, and counting starts once that load has drained.
      - none
    * - ``perf_store``
      - 64 ``vse64.v`` at LMUL=8 and vl = VLMAX over consecutive lines
+     - none
+   * - ``perf_triad``
+     - 64 iterations of two ``vle64.v`` and one ``vse64.v``, each at LMUL=8
+       and vl = VLMAX, over three arrays of consecutive lines in a 1 GB page
      - none
 
 The gather tests also check that exactly four lane bytes were written per

@@ -170,6 +170,7 @@ class dvl_flight;
   int src_base[$];
   int src_n[$];
   longint dispatch_cycle;
+  longint oldest_store_cycle = -1;
 endclass
 
 class dvl_op_item;
@@ -185,9 +186,11 @@ class dvl_op_item;
   bit flush_on_stall;
   // with flush_on_stall, the flush also comes once a stale walk is in flight
   bit flush_on_walk;
-  // when above 0, the op is held uncommitted and flushed this many cycles after its dispatch; the copy
-  // sent again after that flush is an ordinary op
+  // when above 0, the op is held uncommitted and flushed this many cycles after its dispatch, or with
+  // flush_when_oldest this many cycles after it became the oldest store not completed; the copy sent
+  // again after that flush is an ordinary op
   int flush_after;
+  bit flush_when_oldest;
 
   // csr step
   bit [3:0] satp_mode;
@@ -225,6 +228,7 @@ class dvl_op_item;
     other.sum = sum;
     other.mxr = mxr;
     other.flush_after = flush_after;
+    other.flush_when_oldest = flush_when_oldest;
     other.wait_walk = wait_walk;
     other.rs1_valid = rs1_valid;
     other.vaddr = vaddr;
@@ -568,6 +572,8 @@ class dvl_env;
   longint w_gap_cycles;
   longint w_stall_cycles;
   bit w_burst_open;
+  // cycles of a burst part-way through in which a port d request waited for ready
+  longint d_stall_cycles;
 
   function new(dvl_cfg cfg, u64_t seed);
     this.cfg = cfg;

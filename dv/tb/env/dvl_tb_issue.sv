@@ -447,7 +447,10 @@ module dvl_tb_issue
       if (env.knobs.redispatch && !f.item.flush_on_stall) begin
         item = f.item.clone();
         item.op = dvl_op_util::clone(f.item.op);
-        if (f.item == timed_victim) item.flush_after = 0;
+        if (f.item == timed_victim) begin
+          item.flush_after = 0;
+          item.flush_when_oldest = 0;
+        end
         again.push_front(item);
       end
     end
@@ -751,8 +754,16 @@ module dvl_tb_issue
           do_flush(flights[i].op.age[AGE_W-1:0] - 1);
           flushing = 1;
         end
+        if (flights[i].item.flush_when_oldest && flights[i].oldest_store_cycle < 0) begin
+          flights[i].oldest_store_cycle = longint'(cycle);
+          for (int j = 0; j < i; j++)
+          if (!flights[j].completed && flights[j].op.store) flights[i].oldest_store_cycle = -1;
+        end
         if (!flushing && flights[i].item.flush_after > 0 && !flights[i].completed &&
-            longint'(cycle) >= flights[i].dispatch_cycle + longint'(flights[i].item.flush_after)) begin
+            (flights[i].item.flush_when_oldest ?
+                 flights[i].oldest_store_cycle >= 0 &&
+                 longint'(cycle) >= flights[i].oldest_store_cycle + longint'(flights[i].item.flush_after) :
+                 longint'(cycle) >= flights[i].dispatch_cycle + longint'(flights[i].item.flush_after))) begin
           env.timed_flushes++;
           begin
             bit oldest;

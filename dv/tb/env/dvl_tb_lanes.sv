@@ -135,6 +135,7 @@ module dvl_tb_lanes
           a_data_q.push_back(read_row(int'(m_lrda_preg), int'(m_lrda_row)));
           a_due_q.push_back(due_after(a_due_q.size() > 0 ? a_due_q[$] : 0, env.knobs.lane_lat_max));
         end
+        if (m_lrdd_valid && !d_ready_q && env.w_burst_open) env.d_stall_cycles++;
         if (m_lrdd_valid && d_ready_q) begin
           d_data_q.push_back(read_row(int'(m_lrdd_preg), int'(m_lrdd_row)));
           d_due_q.push_back(due_after(d_due_q.size() > 0 ? d_due_q[$] : 0,

@@ -113,6 +113,7 @@ class dvl_test_perf extends dvl_test_base;
         longint first;
         longint last;
         longint bytes;
+        string base;
         first = env.r_first_cycle < env.w_first_cycle || env.w_first_cycle < 0 ? env.r_first_cycle : env.w_first_cycle;
         last = env.r_last_cycle > env.w_last_cycle ? env.r_last_cycle : env.w_last_cycle;
         window = last - first + 1;
@@ -125,9 +126,10 @@ class dvl_test_perf extends dvl_test_base;
         end
         value = real'(bytes) / real'(window);
         report(env, value, "bytes a cycle");
-        metric_name = {metric_name, "_port"};
+        base = metric_name;
+        metric_name = {base, "_port"};
         report(env, value / real'(env.cfg.beat_bytes()), "of the port");
-        metric_name = {metric_name, "_iteration"};
+        metric_name = {base, "_iteration"};
         report(env, real'(window) / real'(elements), "cycles an iteration");
       end
       default: ;

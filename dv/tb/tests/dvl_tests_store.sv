@@ -319,10 +319,10 @@ class dvl_test_burst_stall extends dvl_test_store_base;
   endfunction
 
   virtual function void final_check(dvl_env env);
-    $display("burst_stall: %0d cycles without a beat and %0d cycles of a beat held by WREADY inside bursts, longest burst %0d beats",
-             env.w_gap_cycles, env.w_stall_cycles, env.addr.longest_burst);
-    if (env.w_gap_cycles == 0) env.fail("burst_stall: WVALID never dropped inside a burst");
+    $display("burst_stall: inside bursts, %0d cycles of a beat held by WREADY, %0d of a port d request held by its ready and %0d without a beat, longest burst %0d beats",
+             env.w_stall_cycles, env.d_stall_cycles, env.w_gap_cycles, env.addr.longest_burst);
     if (env.w_stall_cycles == 0) env.fail("burst_stall: WREADY never held a beat inside a burst");
+    if (env.d_stall_cycles == 0) env.fail("burst_stall: port d never held a request inside a burst");
     if (env.addr.longest_burst < 4) env.fail("burst_stall: no burst of four beats or more");
   endfunction
 endclass
@@ -365,10 +365,11 @@ class dvl_test_aw_after_w extends dvl_test_random_mix;
   endfunction
 endclass
 
-// a store held uncommitted is flushed at a random time after its dispatch, while an older store drains
-// or once it is the oldest store; the copy sent again must write exactly once
+// a store held uncommitted is flushed at a random time after its dispatch, while an older store drains,
+// or a few cycles after it became the oldest store; the copy sent again must write exactly once
 class dvl_test_store_flush extends dvl_test_store_base;
   int rounds;
+  int oldest_rounds;
 
   function dvl_op_item element_store(dvl_env env, u64_t base, int serial);
     dvl_uop op;
@@ -411,7 +412,9 @@ class dvl_test_store_flush extends dvl_test_store_base;
         if (env.rng.chance(40)) random_mask(env, victim, 50, force_on);
       end
       store_data(env, victim);
-      victim.flush_after = env.rng.range(3, 400);
+      victim.flush_when_oldest = round % 2;
+      victim.flush_after = victim.flush_when_oldest ? env.rng.range(1, 80) : env.rng.range(3, 300);
+      oldest_rounds += round % 2;
       env.add(victim);
       env.add(item_of(line_load(env, base, 256)));
       rounds++;
@@ -423,8 +426,9 @@ class dvl_test_store_flush extends dvl_test_store_base;
              env.timed_flushes, env.timed_flushes_oldest);
     if (env.timed_flushes != rounds)
       env.fail($sformatf("store_flush: %0d timed flushes for %0d rounds", env.timed_flushes, rounds));
-    if (env.timed_flushes_oldest * 4 < rounds)
-      env.fail("store_flush: fewer than a quarter of the flushes met the store as the oldest store");
+    if (env.timed_flushes_oldest < oldest_rounds)
+      env.fail($sformatf("store_flush: %0d flushes met the store as the oldest store, %0d planned so",
+                         env.timed_flushes_oldest, oldest_rounds));
   endfunction
 endclass
 
