@@ -540,7 +540,13 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``x_large``, ``x_wide``, ``x_narrow``) run shorter ``us_load``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches, and ``x_small`` (the smallest TLB and a store queue of
-two) also runs ``random_xlate``, ``stale_xlate`` and ``sq_recycle``.
+two) also runs ``random_xlate``, ``stale_xlate`` and ``sq_recycle``. The
+builds with a 64-bit port (``x_small`` and ``x_narrow``, where a block of 256
+beats is 2 KB and cuts bursts inside a page) run ``burst_error``, and the
+builds whose beat and lane row differ in size (``x_wide`` with a 64-byte beat
+and an 8-byte row, ``x_narrow`` with an 8-byte beat and a 16-byte row, and
+``x_small``) run shorter ``masked_sparse``, ``burst_stall``, ``aw_after_w``
+and ``reset_burst`` runs, each where the list names it.
 
 The reference model reads the AXI error map when an op is dispatched, and
 the memory when a read or write is accepted, so tests change the map only
@@ -583,6 +589,31 @@ shipped builds, each against the reference model.
    * - a non-idempotent load with SLVERR on a middle element, device order
        checked
      - ``ni_order`` (loads and stores), ``ni_store`` (stores)
+   * - SLVERR and DECERR on the first, a middle and the last beat of a
+       contiguous burst, of bursts cut at 4 KB and at 256 beats, each with
+       its vstart resumption
+     - ``burst_error``
+   * - an error response while the next transaction is prepared, with no
+       beat of it on the port
+     - ``error_next``
+   * - W and port D stalls inside a burst, and AWREADY held until WVALID
+     - ``burst_stall`` and ``aw_after_w``
+   * - a flush of an uncommitted store being prepared, and a reset inside a
+       burst with an access in the first cycle after it
+     - ``store_flush`` and ``reset_burst``
+   * - whole-register stores and loads at vl = 0, and a whole-register store
+       resumed with vstart above vl
+     - ``whole_vl0``
+   * - a store through a 4 KB page with younger loads through a 2 MB and a
+       1 GB alias of the same physical line, and the reverse
+     - ``alias_super``
+   * - non-idempotent segment stores and loads with an error on a middle
+       field, device order and repeats checked against the model
+     - ``ni_seg_error``
+   * - a younger load of a line inside a burst in flight, and masked
+       unit-stride stores with sparse masks, every EEW, misaligned bases and
+       vstart > 0
+     - ``burst_load`` and ``masked_sparse``
 
 ``seg_fault``, ``seg_straddle``, ``whole_mask_fault`` and ``ff_resume`` compare
 every result with the model but do not check that the fault they place is
