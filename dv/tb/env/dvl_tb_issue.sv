@@ -754,7 +754,7 @@ module dvl_tb_issue
           do_flush(flights[i].op.age[AGE_W-1:0] - 1);
           flushing = 1;
         end
-        if (flights[i].item.flush_when_oldest && flights[i].oldest_store_cycle < 0) begin
+        if (!flushing && flights[i].item.flush_when_oldest && flights[i].oldest_store_cycle < 0) begin
           flights[i].oldest_store_cycle = longint'(cycle);
           for (int j = 0; j < i; j++)
           if (!flights[j].completed && flights[j].op.store) flights[i].oldest_store_cycle = -1;
