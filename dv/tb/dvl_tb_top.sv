@@ -284,6 +284,7 @@ module dvl_tb_top
     if ($value$plusargs("RD_INTERLEAVE=%d", value)) env.knobs.rd_interleave = value != 0;
     if ($value$plusargs("MAX_CYCLES=%d", value)) env.knobs.max_cycles = value;
     if ($value$plusargs("STALL_LIMIT=%d", value)) env.knobs.stall_limit = value;
+    if ($value$plusargs("AW_WAIT_W=%d", value)) env.knobs.aw_wait_w = value != 0;
   endfunction
 
   // wait for the end of the program, or fail on the watchdogs
