@@ -181,10 +181,6 @@ module dvl_stb_elem #(
   // segment and field of every entry, stepped from those of the first
   reg [RUN_MAX*3+2:0] run_field;
   reg [RUN_MAX*CNT_W+CNT_W-1:0] run_step;
-  reg [VL_W-1:0] run_seg;
-  reg [VL_W+2:0] run_seg_bytes;
-  reg [5:0] field_regs;
-  reg [RUN_MAX*GB_W-1:0] run_group;
 
   always @* begin
     run_field[2:0] = ir_field_reg;
@@ -198,12 +194,6 @@ module dvl_stb_elem #(
         run_step[(i+1)*CNT_W+:CNT_W] = run_step[i*CNT_W+:CNT_W];
       end
     end
-    for (i = 0; i < RUN_MAX; i = i + 1) begin
-      run_seg = ir_seg_reg + {{VL_W - CNT_W{1'b0}}, run_step[i*CNT_W+:CNT_W]};
-      run_seg_bytes = {3'b000, run_seg} << eew_reg;
-      field_regs = {3'b000, run_field[i*3+:3]} << sth_emul;
-      run_group[i*GB_W+:GB_W] = {field_regs[2:0], {VLENB_LOG{1'b0}}} + run_seg_bytes[GB_W-1:0];
-    end
   end
 
   // decide register: the run whose entries are being placed in transactions
@@ -216,7 +206,21 @@ module dvl_stb_elem #(
   reg [RUN_MAX*6-1:0] dr_ofs_reg;
   reg [RUN_MAX*3-1:0] dr_field_reg;
   reg [RUN_MAX*CNT_W-1:0] dr_step_reg;
-  reg [RUN_MAX*GB_W-1:0] dr_group_reg;
+
+  // group byte of every entry, field x FGB + segment x EEW, for the assembler
+  reg [VL_W-1:0] entry_seg;
+  reg [VL_W+2:0] entry_seg_bytes;
+  reg [5:0] field_regs;
+  reg [RUN_MAX*GB_W-1:0] dr_group;
+
+  always @* begin
+    for (i = 0; i < RUN_MAX; i = i + 1) begin
+      entry_seg = dr_seg_reg + {{VL_W - CNT_W{1'b0}}, dr_step_reg[i*CNT_W+:CNT_W]};
+      entry_seg_bytes = {3'b000, entry_seg} << eew_reg;
+      field_regs = {3'b000, dr_field_reg[i*3+:3]} << sth_emul;
+      dr_group[i*GB_W+:GB_W] = {field_regs[2:0], {VLENB_LOG{1'b0}}} + entry_seg_bytes[GB_W-1:0];
+    end
+  end
 
   wire dr_done;
   wire dr_load = ir_valid_reg && (!dr_valid_reg || dr_done);
@@ -417,7 +421,7 @@ module dvl_stb_elem #(
       .v_mask(visit),
       .v_ofs(dr_ofs_reg),
       .v_field(dr_field_reg),
-      .v_group(dr_group_reg),
+      .v_group(dr_group),
       .v_buf(v_buf),
       .v_half(v_half),
       .row_valid(row_valid),
@@ -491,7 +495,6 @@ module dvl_stb_elem #(
       dr_ofs_reg   <= run_ofs;
       dr_field_reg <= run_field[RUN_MAX*3-1:0];
       dr_step_reg  <= run_step[RUN_MAX*CNT_W-1:0];
-      dr_group_reg <= run_group;
     end else if (decide) begin
       dr_left_reg <= left_next;
     end
@@ -532,6 +535,6 @@ module dvl_stb_elem #(
 
   assign idle = !ir_valid_reg && !dr_valid_reg && t_used_reg == 2'b00 && asm_idle;
 
-  wire unused_bits = &{1'b0, in_vaddr[5:0], run_seg_bytes, field_regs, issue_starts, issue_ofs_beat};
+  wire unused_bits = &{1'b0, in_vaddr[5:0], entry_seg_bytes, field_regs, issue_starts, issue_ofs_beat};
 
 endmodule
