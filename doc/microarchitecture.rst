@@ -867,8 +867,10 @@ elements per cycle.
      - each lane writes its element under an EEW-byte enable at its line
        offset
 
-A visit takes one cycle per row of every field it holds, and more when a row
-holds more than NADDR of its entries.
+A visit takes one cycle per row of each of its fields, more when a row holds
+more than NADDR of its entries, and one cycle more when it reaches the head of
+an empty queue, because the first pass of a visit is set up in a cycle of its
+own unless the visit before it is still being written.
 
 .. list-table::
    :header-rows: 1
@@ -926,8 +928,8 @@ Field f of segment s is element s of the register group at ``vs3`` + f x
 max(1, EMUL), so the entries of one run lie in up to NF field groups. The
 assembler writes a visit one field at a time, and a field's entries lie in
 consecutive segments, so each field pass reads the few rows behind them. A
-run of eight elements of NF fields thus reads about NF rows, and a line of
-8-bit elements about 64 / max(1, 8 / NF) rows.
+run of eight elements reads about one row for each field it holds, so a line
+of 64 one-byte elements of NF fields reads about 8 x NF rows.
 
 A segment joins a transaction whole or not at all, and the transaction's
 lines are fixed when it starts:

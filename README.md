@@ -27,7 +27,7 @@ Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, wri
 | dvl_tlb | two-port translation, sectored and superpage arrays, walks, park queue, SFENCE.VMA, attribute table |
 | dvl_trk | line trackers with replay lists, AXI read IDs, line buffers, non-idempotent element reads, in-order write-back head |
 | dvl_ldal | write-back descriptors, rotation, element-map gather, segment deinterleave, carried lane word, mask and tail policy, faults, load completion |
-| dvl_stb | store data gathering from byte and element maps, segment interleave, commit gate, one write transaction at a time, store completion |
+| dvl_stb | contiguous store bursts from one row stream, element stores assembled into two transaction buffers, segment fields by counters, commit gate, one write transaction at a time, store completion |
 | dvl_axi | AXI4 master, burst formation, registered channels, error mapping |
 
 `doc/microarchitecture.rst` describes the channels between the units and `doc/protocol_models.rst` the Murphi models of the replay protocol.
@@ -40,7 +40,7 @@ Built and tested (`make test`):
 - Strided loads and stores with any signed stride, including zero and negative, and indexed loads and stores, ordered and unordered, with index EEW 8 to 64. NADDR element addresses a cycle from adders, index rows read on lane port A, and consecutive elements in one line coalesced into one line request of up to eight elements
 - Segment loads and stores, unit-stride, strided and indexed, with two to eight fields, masked per segment, with vstart and trimmed vl counted in segments. A load segment writes nothing until all its lines have arrived, and a store segment that straddles a line inside its page is written as one two-line transaction
 - Line trackers with replay lists: a request to a line already in flight joins its read. Reads in flight become no-merge at a flush or a fault cancellation, and a store write response makes no-merge only the trackers of the lines it wrote
-- Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
+- Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order, contiguous stores as bursts of up to a page and other stores as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
 - Flush by age at every stage, with squashed requests drained as dead fills
 - Sv39 and Sv48 translation with a sectored 4 KB array, a superpage array, concurrent walks joined by page, walk responses in any order, next-page prefetch, permission, canonical and PA_W checks, Bare and M mode
 - SFENCE.VMA by address, ASID, both and global, with invalidate-during-refill, and a whole-TLB flush on a multiple hit
