@@ -95,7 +95,13 @@ whether the covering test or run has passed.
      - A store transaction is one line, two lines for a segment straddling a
        line boundary, or one non-idempotent element. vstart is the first
        active element of the failing transaction, stated as a known limit.
-     - ``fault_unit`` (SLVERR and DECERR on the first, last and lane-boundary elements of unit-stride stores); ``fault_stride`` and ``fault_index`` (the same for strided and indexed stores); ``seg_straddle_second`` (an AXI error on the second part of a store segment that straddles a page); ``random_faults`` (AXI errors on two-line segment transactions); the address monitor, which compares every AW with the model's transactions; the stb checker's one-transaction rule
+       Revised with the store path: a unit-stride, whole-register or mask
+       store goes out as bursts of up to 4 KB or 256 beats, cut by the store
+       buffer at every page and 256-beat boundary, so the port never splits
+       a burst, and vstart is the first active element of the failing burst.
+       Up to 4 KB of the store at or above vstart may have changed when it
+       traps, stated as a known limit.
+     - ``burst_error`` (SLVERR and DECERR on the first, a middle and the last beat of bursts, cut at a page and at 256 beats, each resumed); ``fault_unit`` (SLVERR and DECERR on the first, last and lane-boundary elements of unit-stride stores); ``fault_stride`` and ``fault_index`` (the same for strided and indexed stores); ``seg_straddle_second`` (an AXI error on the second part of a store segment that straddles a page); ``random_faults`` (AXI errors on two-line segment transactions); the address monitor, which compares every AW with the model's transactions; the stb checker's one-transaction rule
      - passes (server, edge)
    * - R9
      - An LMUL=8 stream larger than the TLB reach with 4 KB pages misses on
@@ -203,3 +209,75 @@ One sizing decision was recorded with the first review. The edge build's
 until completion (4 x 256 B in about 82 cycles is near 80%). The load queue
 keeps the required depth and an op leaves it when generation starts. Ops in
 write-back are bounded by WBQ_DEPTH = 8, sized by Little's law.
+
+Store path revision
+-------------------
+
+The store path was revised after the store buffer reached half of the
+x_small design while draining 1.5% of the server port. Unit-stride,
+whole-register and mask stores now go out as multi-line bursts, element
+stores are assembled at the generator's element rate, and agen carries the
+segment and field of every run. One reviewer who had no part in the
+revision read the requirements and the revised plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 33 14 6
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - W1
+     - ``vs8r.v`` with vl = 32 traps at byte 600 and is resumed with vstart
+       = 600 > vl. A rule of "vstart >= vl writes nothing" skips bytes 600 to
+       1023, and a spill ``vs1r.v`` at vl = 0 writes nothing.
+     - high
+     - The plan tests evl (NREG x VLEN / EEW for whole-register ops,
+       ceil(vl / 8) for mask ops) wherever it tested vl, as the
+       specification and the RTL already did.
+     - ``whole_vl0`` (whole-register stores and loads at vl = 0, and stores
+       resumed with vstart above vl)
+     - passes (server, edge)
+   * - W2
+     - A store through a 4 KB page and a younger load through a 2 MB
+       superpage alias of the same physical line. A signature built from
+       the superpage base without VA bits 12 to 20 differs, so the load
+       does not wait and reads stale data.
+     - high
+     - The signature is a fold of PA[PA_W-1:6]. The TLB folds the VA bits up
+       to each page size, which the RTL already did.
+     - ``alias_super`` (a store and younger loads through a 4 KB page, a 2 MB
+       and a 1 GB alias of one line, and the reverse)
+     - passes (server, edge)
+   * - W3
+     - Transaction N waits for its B while N+1 is ready. If the beats of N+1
+       go out before its AW and B(N) is SLVERR, the port holds W beats with
+       no AW, and every later write pairs with the wrong data.
+     - high
+     - The W beats of a transaction enter the port only after its own AW
+       was taken into the port's AW register, and that AW waits for the
+       OKAY B of the one before.
+     - ``error_next`` (SLVERR while the next transaction is prepared, with
+       the memory checking every W beat against its own AW); the stb
+       checker's W-after-own-AW assertion
+     - passes (server, edge)
+   * - W4
+     - Non-idempotent ``vsseg4e32.v`` with SLVERR on field 2 of segment 0
+       reports vstart = 0 after fields 0 and 1 reached the device, and the
+       resume writes them again (a load reads them again).
+     - medium
+     - RVV leaves the accesses inside a faulting segment to the
+       implementation. The specification states the limit and the
+       reference model predicts the repeats.
+     - ``ni_seg_error`` (segment stores and loads with an error on a middle
+       field, device order and repeats checked)
+     - passes (server, edge)
+
+The reviewer recomputed the drain budget (about 12 bytes per cycle in the
+server build and 3 in the edge build for LMUL = 8 unit-stride stores, about
+19% of each port) and the load tables, and found them as stated. The
+line-range no-merge on a write response duplicates the flush and
+cancellation rule in every case tried, and is kept as a cheap guard.

@@ -1215,15 +1215,18 @@ with a fault at k writes the elements below k, in order, and then traps.
 A write response with BRESP SLVERR or DECERR stops the store. It completes
 with TRAP, cause 7, ``m_cpl_vstart`` = the first active element (segment) of
 the failing transaction, and ``m_cpl_tval`` = the virtual address of the first
-byte that element (field) has in that transaction. Every earlier transaction
-has been written and no later one is issued. The failing transaction may or
+byte that element (field) has in that transaction. For a contiguous burst
+that is the element of its first active byte. Every earlier transaction has
+been written and no later one is issued. The failing transaction may or
 may not have changed memory (the testbench memory leaves it unchanged). Store
 faults are therefore precise to the transaction, as listed under
 `Known limits`_. An AXI error below k is reported instead of the fault at k.
 
 If the page tables change without an SFENCE.VMA while a store is outstanding,
 the store may fault at an element that translated before, and it then stops
-there with that fault.
+there with that fault. A unit-stride, whole-register or mask store is
+translated again once per page, so such a fault is taken at the first active
+element of a page, before that page's burst.
 
 Translation
 -----------
@@ -1438,7 +1441,7 @@ or for a line that holds only prestart, masked-off or tail elements.
 Writes
 ~~~~~~
 
-A store transaction is one of three shapes.
+A store transaction is one of four shapes.
 
 .. list-table::
    :header-rows: 1
@@ -1447,7 +1450,11 @@ A store transaction is one of three shapes.
      - AWADDR
      - AWLEN
      - AWSIZE
-   * - one line
+   * - contiguous burst (unit-stride, whole-register and mask stores)
+     - address of its first beat
+     - beats - 1, at most 255
+     - log2(PB)
+   * - one line (strided, indexed and segment stores)
      - line address
      - BEATS - 1
      - log2(PB)
@@ -1460,27 +1467,43 @@ A store transaction is one of three shapes.
      - 0
      - log2(EB)
 
-AWID is 0 and AWBURST is INCR. WSTRB is high exactly for the active bytes
-that the transaction writes. A burst never crosses a 4 KB boundary, because a
-segment that straddles a page is written as two transactions.
+AWID is 0 and AWBURST is INCR. AWCACHE is 0011, or 0000 for a non-idempotent
+element. WSTRB is high exactly for the active bytes that the transaction
+writes, so masked-off, prestart and tail bytes inside a burst have WSTRB low,
+and a beat with no active byte inside a burst is still sent. No transaction
+crosses a 4 KB boundary.
 
-The elements of a store are taken in element order. A transaction starts at
-the next active element (segment) and takes the line, or the two lines of a
-straddling segment, that hold it. Each following active element (segment)
-joins the transaction when all its bytes fall in those lines and none of them
-is already in the transaction. Otherwise it starts the next transaction.
-Masked-off elements do not end a transaction. A segment that straddles a page
-puts its bytes on the first page in one transaction and starts the next
-transaction with its bytes on the second page. An indexed store with repeated
-addresses (ordered or unordered) therefore writes every element, in element
-order, and the last one wins. A non-idempotent element is always a
-transaction of its own.
+The active bytes of a unit-stride (NF = 1), whole-register or mask store go
+out as contiguous bursts. A burst starts at the beat that holds the lowest
+active byte not yet written and ends at the beat that holds the lowest of
+these bytes:
+
+* the last active byte of the store below its fault point,
+* the last byte of the 4 KB page,
+* the last byte below the next multiple of 256 x PB.
+
+A page with no active byte gets no burst. The last limit cuts a page only
+on a 64-bit port, where a page is 512 beats.
+
+The elements of a strided, indexed or segment store are taken in element
+order. A transaction starts at the next active element (segment) and takes
+the line, or the two lines of a straddling segment, that hold it. Each
+following active element (segment) joins the transaction when all its bytes
+fall in those lines and none of them is already in the transaction.
+Otherwise it starts the next transaction. Masked-off elements do not end a
+transaction. A segment that straddles a page puts its bytes on the first
+page in one transaction and starts the next transaction with its bytes on
+the second page. An indexed store with repeated addresses (ordered or
+unordered) therefore writes every element, in element order, and the last
+one wins. A non-idempotent element is always a transaction of its own, also
+in a contiguous store.
 
 One write transaction is outstanding at a time. The AW of the next
-transaction is issued only after the B of the previous one has been taken.
-No W beat of a transaction is sent before the B of the previous one. The
+transaction is issued only after the B of the previous one has been taken
+with OKAY. No W beat of a transaction is sent before the B of the previous
+one. The W beats of a transaction do not wait for its AW handshake, so the
 order between AW and the first W beat of one transaction is free, as AXI4
-allows.
+allows, and a slave may hold AWREADY low until it sees WVALID.
 
 Response mapping
 ~~~~~~~~~~~~~~~~
@@ -1577,11 +1600,13 @@ resource. Where it says "free", the testbench accepts either order.
      - the completion of a squashed op may be taken and is discarded
 
 Because only one write transaction is outstanding and the next AW waits for
-the B of the one before, stores drain at one transaction (one line, or two
-for a segment that straddles a line) per write round trip, whatever the port
-width. At a 60-cycle write response latency this is about 1.5% of the server
-port and 5.6% of the edge port (``perf_store``). The rule is what makes a
-store fault precise to the transaction, and no store throughput is
+the B of the one before, a store op costs at least one write round trip. A
+unit-stride, whole-register or mask store within one page is one burst, so
+an LMUL = 8 unit-stride store of the server build (1 KB, 16 beats) takes
+about 16 beats plus the round trip. Strided, indexed and segment stores
+drain at one transaction (one line, or two for a segment that straddles a
+line) per write round trip, whatever the port width. The rule is what makes
+a store fault precise to the transaction, and no store throughput is
 specified.
 
 A load does not start until every older store has been translated once
@@ -1652,12 +1677,22 @@ Known limits
 Store faults from AXI errors are precise to the transaction. The reported
 vstart is the first active element of the failing transaction, the elements
 of that transaction may or may not have been written, and no later
-transaction is issued. A store transaction is one line (or two for a segment
-that straddles a line boundary), so up to a line of the store's bytes at or
-above vstart may have changed when it traps.
+transaction is issued. A burst of a unit-stride, whole-register or mask store
+can cover up to 4 KB, so up to 4 KB of the store's bytes at or above vstart
+may have changed when it traps, and the resume writes them again. A
+transaction of another store is one line (or two for a segment that
+straddles a line boundary).
 
 A store segment that straddles a 4 KB page is written as two transactions.
 An AXI error on the second part is reported with vstart at that segment after
 its first part has been written, so bytes of segment vstart can be in memory
 when the trap is taken. Translation faults on either page are found before
 commit and are precise.
+
+vstart counts segments, so an AXI error on field f of a non-idempotent
+segment store, whose fields are written one element per transaction, is
+reported with vstart at that segment after its fields below f have reached
+the device, and the resume writes them again. A non-idempotent segment load
+that stops at field f reads its fields below f again when it is resumed.
+RVV leaves the accesses performed inside a faulting segment to the
+implementation.
