@@ -125,7 +125,12 @@ takes the walker model's answers as correct.
 stability on every channel, quiet ports during reset, one write transaction
 outstanding, no read of a line already outstanding, and CSR changes only
 while idle. Each unit has its own bound checker in ``dv/checkers`` for its
-internal channels and invariants.
+internal channels and invariants. Among them, the agen and ldal checkers
+assert that every load slot, store request and write-back item names the
+segment and field of its first flat element (``seg`` x (nf + 1) +
+``field`` = ``elem``), the ldal checker checks the steps of the segment
+deinterleave against flat positions, and the opq checker checks that the
+pass-1 fault segment holds the faulting element.
 
 Tests
 -----
@@ -794,8 +799,10 @@ them in control logic. ``make mutants`` applies each row to a copy of
 ``rtl/`` in the build folder, builds it, and runs the row's test. A failing
 test, an assertion or the testbench's cycle watchdog is a kill. A build
 error or a wall-clock time-out is not, and such a row is reported as an
-error. One row left the table when its line was rewritten, and one more row
-was drawn to replace it.
+error. Three rows left the table when their lines were rewritten. One more
+row was drawn to replace the first. Rows 32 and 33 replace the other two,
+each with the tool's operators on a line picked at random from the
+rewritten lines of the same unit.
 
 Rows marked equivalent are proved equal to the design by eqy on their own
 module with its submodules, at the ``x_small`` sizes (``make mutant-proofs``,
@@ -810,8 +817,9 @@ table.
    * - killed
      - 27 (the TLB and tracker rows that the random test missed are killed by
        the unit testbenches, one store row by the store completion check,
-       three park-queue rows by the park-entry checker, and the pass-1 fault
-       segment division row by ``ff_resume_seg``)
+       three park-queue rows by the park-entry checker, the pass-1 record row
+       by ``ff_resume_seg``, and the line walker's dead-request row, which
+       ``random_contiguous`` misses, by ``random_faults``)
    * - waived
      - 11 (completion order between a load and a store, which is free)
    * - equivalent, proved by eqy
@@ -1244,7 +1252,7 @@ the hierarchy kept. The counts run below the flow's cells (207,876 against
      - 1,000
      - routed, below
    * - ``dvl_opq``
-     - 11,200
+     - 11,000
      - not run yet
    * - ``dvl_tlb``
      - 20,400
@@ -1253,10 +1261,10 @@ the hierarchy kept. The counts run below the flow's cells (207,876 against
      - 20,900
      - not run yet
    * - ``dvl_ldal``
-     - 20,700
+     - 19,700
      - not run yet
    * - ``dvl_agen``
-     - 29,400
+     - 29,900
      - not run yet
    * - ``dvl_stb``
      - 104,300 (``dvl_stb_seg`` 33,200, ``dvl_stb_join`` 14,200)
