@@ -249,7 +249,7 @@ module dvl_agen_gen #(
   wire in_end_only = op_vstart >= op_evl;
 
   // one shift-add serves the flat start at intake and, for a segment op, the flat end in the cycle after,
-  // which holds the op back one cycle. Other ops take evl as their flat end.
+  // which holds the op back one cycle. other ops take evl as their flat end
   wire [FLAT_W-1:0] flat_product = times_fields(
       s0_fresh_reg ? s0_evl_reg : op_vstart, s0_fresh_reg ? s0_nf_reg : op_nf
   );

@@ -319,8 +319,8 @@ module dvl_agen_runs #(
     end
   end
 
-  // segment and field of a run of a segment op, whose groups are fields of one segment. For other ops the
-  // segment is the element and the field is 0.
+  // segment and field of a run of a segment op, whose groups are fields of one segment. for other ops the
+  // segment is the element and the field is 0
   wire [VL_W-1:0] close_seg = run_valid_reg ? run_seg_reg : g_seg;
   wire [2:0] close_field = run_valid_reg ? run_field_reg : g_field + first_active[2:0];
   wire [2:0] open_field = g_field + cut1[2:0];

@@ -214,7 +214,7 @@ module dvl_agen_checker #(
   a_slot_open_op :
   assert property (slot_take |-> open_count != 0 && ldreq_age == open_age[open_head]);
 
-  // segment and field name the first flat element of every slot and store request (END: evl segments)
+  // segment and field name the first flat element of every slot and store request, evl segments for END
   function automatic bit seg_field_ok(input int segment, input int field, input int element, input int nf);
     return field <= nf && segment * (nf + 1) + field == element;
   endfunction

@@ -267,7 +267,7 @@ module dvl_ldal_checker #(
         emap_item_used : assert (skip == 1);
       end
 
-      // every item names the segment and field of its slot's first element (END: evl segments)
+      // every item names the segment and field of its slot's first element, evl segments for END
       if (wb_valid && live_chk[wbq_cur_reg])
         seg_field_flat :
         assert (int'(wb_pl_field) < fields_chk[wbq_cur_reg]
