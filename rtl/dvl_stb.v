@@ -182,7 +182,7 @@ module dvl_stb #(
 
   integer i;
 
-  // op in the unit: the oldest store, from its first pass-2 line to its completion
+  // the store in the unit, from its first pass-2 line to its completion
   reg op_valid_reg;
   reg [AGE_W-1:0] op_age_reg;
   reg op_elem_reg;
@@ -346,8 +346,8 @@ module dvl_stb #(
   wire w_load = w_cand && (!w_valid_reg || st_w_ready);
 
   assign st_w_valid = w_valid_reg;
-  assign st_w_data  = w_data_reg;
-  assign st_w_strb  = w_strb_reg;
+  assign st_w_data = w_data_reg;
+  assign st_w_strb = w_strb_reg;
   assign st_b_ready = txn_valid_reg && !cpl_valid_reg;
 
   assign st_wdone_valid = b_take;
@@ -569,10 +569,10 @@ module dvl_stb #(
 
     if (aw_take) begin
       txn_vstart_reg <= op_elem_reg ? elem_aw_vstart : burst_aw_vstart;
-      txn_tval_reg <= aw_tval;
-      txn_page_reg <= op_elem_reg ? elem_aw_page : burst_aw_page;
-      txn_first_reg <= op_elem_reg ? elem_aw_first : burst_aw_first;
-      txn_last_reg <= op_elem_reg ? elem_aw_last : burst_aw_last;
+      txn_tval_reg   <= aw_tval;
+      txn_page_reg   <= op_elem_reg ? elem_aw_page : burst_aw_page;
+      txn_first_reg  <= op_elem_reg ? elem_aw_first : burst_aw_first;
+      txn_last_reg   <= op_elem_reg ? elem_aw_last : burst_aw_last;
     end
 
     if (w_load) begin

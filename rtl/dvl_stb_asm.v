@@ -66,7 +66,7 @@ module dvl_stb_asm #(
   input purge;
   input [1:0] eew;
 
-  // a visit: the entries of one run that go to the transaction buffers now, with their line
+  // a visit holds the entries of one run that go to the transaction buffers now, with their line
   // offsets, fields, group bytes and the buffer and line of the transaction each one joins
   input v_valid;
   output v_ready;
@@ -191,7 +191,7 @@ module dvl_stb_asm #(
   wire [GB_W-1:0] next_lo_group = as_groups[lowest_of_eight(next_entries)*GB_W+:GB_W];
   wire [GB_W-1:0] next_hi_group = as_groups[highest_of_eight(next_entries)*GB_W+:GB_W];
 
-  // first pass of the visit coming up: the head until it is set up, then the one behind it
+  // first pass of the visit coming up, the head until it is set up and then the one behind it
   wire up_slot = as_ready_reg ? !head : head;
   wire [RUN_MAX-1:0] up_mask = q_mask_reg[up_slot*RUN_MAX+:RUN_MAX];
   wire [RUN_MAX*3-1:0] up_fields = q_field_reg[up_slot*RUN_MAX*3+:RUN_MAX*3];
@@ -205,8 +205,7 @@ module dvl_stb_asm #(
 
   always @* begin
     for (i = 0; i < RUN_MAX; i = i + 1) begin
-      row_cand[i] = as_pend[i] && as_entries[i]
-          && as_groups[i*GB_W+RB_LOG+:GROW_W] == as_row_reg;
+      row_cand[i] = as_pend[i] && as_entries[i] && as_groups[i*GB_W+RB_LOG+:GROW_W] == as_row_reg;
     end
   end
 
@@ -245,7 +244,7 @@ module dvl_stb_asm #(
   assign q_pop   = visit_done;
   assign row_pop = row_load;
 
-  // lanes: the element is picked from its row, replicated and written under its byte enable
+  // lanes pick each element from its row and replicate it over 64 bits
   reg [NADDR-1:0] lane_valid_reg;
   reg [NADDR*64-1:0] lane_rep_reg;
   reg [NADDR*6-1:0] lane_ofs_reg;
@@ -292,9 +291,9 @@ module dvl_stb_asm #(
   end
 
   // line write of the lanes
-  reg [63:0] write_en;
+  reg [ 63:0] write_en;
   reg [511:0] write_data;
-  reg [63:0] lane_mask;
+  reg [ 63:0] lane_mask;
 
   always @* begin
     write_en   = 64'd0;

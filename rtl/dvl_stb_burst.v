@@ -146,7 +146,7 @@ module dvl_stb_burst #(
 
   integer i;
 
-  // op constants: memory byte a is group byte a + delta
+  // op constants (memory byte a is group byte a + delta)
   reg op_on_reg;
   reg [1:0] eew_reg;
   reg [TROW_W-1:0] shift_reg;
@@ -209,7 +209,7 @@ module dvl_stb_burst #(
   wire take_cont = lr_valid_reg && !lr_ni_reg && cont && mq_space;
   wire take_new = lr_valid_reg && !lr_ni_reg && !cont && slot_free && mq_space;
 
-  // burst end: the store's last byte, the page end or the next 256-beat boundary
+  // burst end at the lowest of the store's last byte, the page end and the next 256-beat boundary
   wire [BI_W-1:0] start_beat = lr_vaddr_reg[11:PB_LOG];
   wire [BI_W-1:0] vhi_beat = lr_vhi_page_reg ? sth_vhi[11:PB_LOG] : {BI_W{1'b1}};
   wire [BI_W-1:0] chunk_end;
@@ -232,7 +232,7 @@ module dvl_stb_burst #(
   wire [TROW_W-1:0] burst_row_first = burst_start[SPAN_W-1:RB_LOG] + shift_reg;
   wire [TROW_W-1:0] burst_row_last = burst_stop[SPAN_W-1:RB_LOG] + shift_reg + ROW_TAIL;
 
-  // non-idempotent lines: one single-beat transaction per active element, in address order
+  // non-idempotent lines, one single-beat transaction per active element in address order
   wire [63:0] ni_rest = lr_cursor_reg[6] ? 64'd0 : lr_map_reg & ({64{1'b1}} << lr_cursor_reg[5:0]);
   wire ni_found = ni_rest != 64'd0;
   reg [5:0] ni_ofs;
@@ -390,7 +390,7 @@ module dvl_stb_burst #(
     end
   end
 
-  // payload and per-transaction flags; the valid bits above gate every use
+  // payload and per-transaction flags, each used only under the valid bits above
   always @(posedge clk) begin
     if (in_take && !op_on_reg) begin
       eew_reg <= in_eew;

@@ -142,7 +142,8 @@ module dvl_stb_elem #(
   integer j;
 
   reg [1:0] eew_reg;
-  // intake; a byte-map line of a segment op is cut into runs of eight elements
+
+  // intake, where a byte-map line of a segment op is cut into runs of eight elements
   reg ir_valid_reg;
   reg [LINE_W-1:0] ir_line_reg;
   reg ir_ni_reg;
@@ -163,7 +164,7 @@ module dvl_stb_elem #(
   always @* begin
     for (i = 0; i < RUN_MAX; i = i + 1) begin
       part_elem = {ir_part_reg, i[2:0]};
-      part_pos = {4'd0, ir_ofs_reg} + ({4'd0, part_elem} << eew_reg);
+      part_pos  = {4'd0, ir_ofs_reg} + ({4'd0, part_elem} << eew_reg);
       if (ir_emap_reg) begin
         run_valid[i] = ir_map_reg[i*7+6] && i < ir_count_reg;
         run_ofs[i*6+:6] = ir_map_reg[i*7+:6];
@@ -196,7 +197,7 @@ module dvl_stb_elem #(
     end
   end
 
-  // decide register: the run whose entries are being placed in transactions
+  // decide register, the run whose entries are being placed in transactions
   reg dr_valid_reg;
   reg [LINE_W-1:0] dr_line_reg;
   reg dr_ni_reg;
@@ -293,7 +294,7 @@ module dvl_stb_elem #(
 
   always @* begin
     for (i = 0; i < RUN_MAX; i = i + 1) begin
-      in_last[i] = dr_step_reg[i*CNT_W+:CNT_W] == last_step;
+      in_last[i]  = dr_step_reg[i*CNT_W+:CNT_W] == last_step;
       seg_fail[i] = dr_ni_reg || !(open_same || open_next) || (last_fail && in_last[i]);
       for (j = 0; j < RUN_MAX; j = j + 1) begin
         if (dr_left_reg[j] && elem_hit[j]
@@ -369,7 +370,7 @@ module dvl_stb_elem #(
   assign aw_first = issue_line[5:0];
   assign aw_last = issue_line[5:0] + {5'd0, issue_two};
 
-  // strobes: the element starts of the beat, each spread over its element
+  // strobes, the element starts of the beat spread over their elements
   wire [127:0] issue_claims = {t_claim_hi_reg[issue*64+:64], t_claim_lo_reg[issue*64+:64]};
   wire [127:0] issue_elem = {64'd0, 64'd1 << issue_ofs};
   wire [127:0] issue_starts = (issue_ni ? issue_elem : issue_claims) >> (w_beat_reg * BEAT_BYTES);

@@ -71,7 +71,7 @@ module dvl_stb_rows #(
   input [PREG_W-1:0] vs3;
   input [RB_LOG-1:0] rotate;
 
-  // rows in stream order; a row outside the op's bytes takes a slot and no read
+  // rows in stream order, where a row outside the op's bytes takes a slot and no read
   input push_valid;
   output push_ready;
   input [GROW_W-1:0] push_row;
@@ -155,7 +155,7 @@ module dvl_stb_rows #(
     end
   endgenerate
 
-  // window: a byte whose rotated place wraps comes from the next row
+  // beat window, a byte whose rotated place wraps coming from the next row
   reg [RB_LOG:0] win_sum;
   reg [PTR_W-1:0] win_slot;
   reg [8*WIN_BYTES-1:0] window_bytes;
@@ -165,7 +165,7 @@ module dvl_stb_rows #(
   always @* begin
     window_bytes = {8 * WIN_BYTES{1'b0}};
     for (i = 0; i < WIN_BYTES; i = i + 1) begin
-      win_sum = {1'b0, i[RB_LOG-1:0]} + {1'b0, rotate};
+      win_sum  = {1'b0, i[RB_LOG-1:0]} + {1'b0, rotate};
       win_slot = head_reg + i[PTR_W+RB_LOG-1:RB_LOG] + {{PTR_W - 1{1'b0}}, win_sum[RB_LOG]};
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
         if (win_slot == slot[PTR_W-1:0])
@@ -182,7 +182,7 @@ module dvl_stb_rows #(
 
   wire [CNT_W-1:0] pop_wide = {{CNT_W - POP_W{1'b0}}, pop_count};
   wire [PTR_W-1:0] pop_ptr = pop_wide[PTR_W-1:0];
-  reg [DEPTH-1:0] popped;
+  reg  [DEPTH-1:0] popped;
 
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
