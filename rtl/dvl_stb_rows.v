@@ -113,7 +113,9 @@ module dvl_stb_rows #(
   reg [ROW_W-1:0] rq_row_reg;
   wire rq_open = !rq_valid_reg || m_lrdd_ready;
 
-  assign push_ready = !purge && count_reg != CNT_FULL && (!push_real || rq_open);
+  // a slot popped in this cycle can take a row in the same cycle
+  assign push_ready = !purge && (count_reg != CNT_FULL || pop_count != {POP_W{1'b0}})
+      && (!push_real || rq_open);
   wire push_take = push_valid && push_ready;
   wire rq_load = push_take && push_real;
 

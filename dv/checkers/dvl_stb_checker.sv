@@ -431,11 +431,13 @@ module dvl_stb_checker #(
 
   wire unused_bits = &{1'b0, aw_tval[11:0], aw_beat_last, txn_end};
 
-  // port d reads in flight never exceed the row buffer
+  // port d reads kept in flight never exceed the row buffer; reads of a dropped store, whose
+  // responses are discarded on arrival, can add as many again
   int reads_open;
 
   lrdd_bound :
-  assert property (@(posedge clk) disable iff (rst) reads_open <= ROW_DEPTH && int'(rows_held) <= ROW_DEPTH);
+  assert property (@(posedge clk) disable iff (rst)
+      int'(rows_held) <= ROW_DEPTH && reads_open <= 2 * ROW_DEPTH);
 
   rsp_after_req :
   assert property (@(posedge clk) disable iff (rst) m_lrdd_rvalid |-> reads_open > 0);
@@ -468,7 +470,7 @@ bind dvl_stb dvl_stb_checker #(
     .SIG_W(SIG_W)
 ) u_stb_checker (
     .*,
-    .rows_held(u_rows.out_reg + u_rows.drop_reg),
+    .rows_held(u_rows.out_reg),
     .row_load(u_rows.rq_load),
     .row_preg(u_rows.push_preg),
     .row_pop(u_rows.pop_count),
