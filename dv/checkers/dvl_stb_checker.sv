@@ -431,8 +431,8 @@ module dvl_stb_checker #(
 
   wire unused_bits = &{1'b0, aw_tval[11:0], aw_beat_last, txn_end};
 
-  // port d reads kept in flight never exceed the row buffer; reads of a dropped store, whose
-  // responses are discarded on arrival, can add as many again
+  // port d reads kept in flight never exceed the row buffer, and the reads of a dropped store,
+  // whose responses are discarded on arrival, can add as many again
   int reads_open;
 
   lrdd_bound :
