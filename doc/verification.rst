@@ -1433,6 +1433,15 @@ Not yet covered
 The runs listed in ``dv/tests/known_issues.txt`` fail on the design, each
 with its reason there.
 
+No op is long enough for a burst of 256 beats. The longest contiguous store,
+eight registers, is 2 KB in ``x_large`` (32 beats of 64 bytes), so the cut
+at 256 beats is met only where it falls inside a page, at a 2 KB boundary in
+the builds with a 64-bit port, and no AWLEN above 32 is ever seen. The model
+translates every element at dispatch, so the rule that pass 2 of a
+contiguous store translates once per page, and can fault only on the first
+request of a page, is not checked: no test changes a page table under a
+store that has finished pass 1.
+
 The address monitor's path for translations the TLB may still hold is taken
 by ``stale_xlate`` (``stale_reads`` was 91 in the server build, seed 301,
 and 88 in the edge build, seed 302), and by the read-only copies of
