@@ -108,8 +108,18 @@ The check was shown to fail on planted faults in a copy of the testbench whose
 memory model reported a wrong address to the monitor while serving the right
 data. With every 40th read address moved to the neighbouring page, the edge
 build's ``us_load`` (seed 2) and ``tlb_pages`` (seed 10) reported exactly the
-6 and 4 planted reads, and with every fifth write address moved up a line,
-``us_store`` (seed 4) reported all 26, each with a clean scoreboard.
+6 and 4 planted reads, each with a clean scoreboard. The write checks were
+shown to fail the same way on the store buffer that writes bursts. In the
+edge build's ``us_store`` (seed 4, 77 write transactions), every fifth AW
+address reported a line higher gave exactly the 15 planted address errors,
+and the last strobe of every tenth transaction reported inverted gave the 7
+planted strobe errors, each with a clean scoreboard. With the cut at 256
+beats left out of a copy of the model, ``burst_error`` in the ``x_small``
+build (seed 403) reported the 6 rounds whose error lies above a 2 KB cut as
+faults at the wrong element, together with 42 address errors. With the B
+of each write taken as outstanding for eight more cycles in a copy of the
+memory, the server build's ``us_store`` (seed 3) with AWREADY held until
+WVALID reported the one W beat that arrived inside that window.
 
 The translation checks were also shown to fail in copies of ``random_xlate``
 with a planted fault. With the fence after each moved page left out, seeds
