@@ -769,7 +769,7 @@ class dvl_test_ni_seg_error extends dvl_test_fault_base;
   u64_t base_of[$];
   int segment_of[$];
   u64_t field_pa[$];
-  int field_index[$];
+  int field_bytes[$];
   int error_field[$];
   int field_count[$];
   int rounds;
@@ -857,7 +857,7 @@ class dvl_test_ni_seg_error extends dvl_test_fault_base;
       end
       env.errs.resp[device_pa + (target - window)] = round % 4 < 2 ? 2'b10 : 2'b11;
       env.add(item);
-      plan_k(op, segment, device_pa + (target - window) - u64_t'(field * eb), field, nf, eb);
+      plan_round(op, segment, device_pa + (target - window) - u64_t'(field * eb), field, nf, eb);
 
       clear = new();
       clear.beat_pa = device_pa + (target - window);
@@ -873,13 +873,13 @@ class dvl_test_ni_seg_error extends dvl_test_fault_base;
     end
   endfunction
 
-  function void plan_k(dvl_uop op, int segment, u64_t first_pa, int field, int nf, int eb);
+  function void plan_round(dvl_uop op, int segment, u64_t first_pa, int field, int nf, int eb);
     base_of.push_back(op.rs1);
     segment_of.push_back(segment);
     field_pa.push_back(first_pa);
     error_field.push_back(field);
     field_count.push_back(nf);
-    field_index.push_back(eb);
+    field_bytes.push_back(eb);
   endfunction
 
   // the model traps at the segment, and the device saw fields up to the error twice and the rest once
@@ -906,8 +906,8 @@ class dvl_test_ni_seg_error extends dvl_test_fault_base;
       if (seen[n] != 1) env.fail($sformatf("ni_seg_error: round %0d retired %0d times with a fault", n, seen[n]));
       for (int f = 0; f < field_count[n]; f++) begin
         want = f <= error_field[n] ? 2 : 1;
-        count = env.ni.count_at.exists(field_pa[n] + u64_t'(f * field_index[n])) ?
-            env.ni.count_at[field_pa[n]+u64_t'(f*field_index[n])] : 0;
+        count = env.ni.count_at.exists(field_pa[n] + u64_t'(f * field_bytes[n])) ?
+            env.ni.count_at[field_pa[n]+u64_t'(f*field_bytes[n])] : 0;
         if (count != want)
           env.fail($sformatf("ni_seg_error: round %0d field %0d of segment %0d accessed %0d times, %0d expected",
                              n, f, segment_of[n], count, want));
