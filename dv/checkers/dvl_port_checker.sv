@@ -221,14 +221,14 @@ module dvl_port_checker #(
   else $error("read burst is neither a line nor one element");
 
   // a store burst of port-wide beats from a port-aligned address stays in its 4 KB page
-  function automatic bit aw_in_page(input [PA_W-1:0] addr, input [7:0] len);
-    return int'(addr[11:0]) + (int'(len) + 1) * (AXI_DATA_W / 8) <= 4096;
+  function automatic bit aw_in_page(input [11:0] offset, input [7:0] len);
+    return int'(offset) + (int'(len) + 1) * (AXI_DATA_W / 8) <= 4096;
   endfunction
 
   a_aw_shape : assert property (@(posedge clk) disable iff (rst)
     m_axi_awvalid |-> m_axi_awburst == 2'b01 && m_axi_awid == '0 &&
         ((m_axi_awsize == 3'(PORT_SIZE) && (m_axi_awaddr & PA_W'(AXI_DATA_W / 8 - 1)) == '0 &&
-          aw_in_page(m_axi_awaddr, m_axi_awlen)) ||
+          aw_in_page(m_axi_awaddr[11:0], m_axi_awlen)) ||
          (m_axi_awlen == 8'd0 && m_axi_awsize <= 3'd3 && (m_axi_awaddr & ((PA_W'(1) << m_axi_awsize) - 1)) == '0)))
   else $error("write is neither a port-aligned burst inside one page nor one element");
 
