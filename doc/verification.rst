@@ -501,8 +501,9 @@ reported but do not fail the target.
        and a port D request for its ready while a burst was part-way
        through, and some burst must have four beats or more
    * - ``aw_after_w``
-     - 200 generated ops of every class, two thirds of them stores, with the
-       memory holding AWREADY until it sees WVALID. At least a quarter of
+     - generated ops of every class (200 unless ``+OPS`` says otherwise),
+       about two thirds of them stores, with the memory holding AWREADY
+       until it sees WVALID. At least a quarter of
        the write transactions must have a beat taken ahead of their AW
    * - ``store_flush``
      - a store held uncommitted behind an older LMUL 8 store that drains
