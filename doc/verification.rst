@@ -108,8 +108,18 @@ The check was shown to fail on planted faults in a copy of the testbench whose
 memory model reported a wrong address to the monitor while serving the right
 data. With every 40th read address moved to the neighbouring page, the edge
 build's ``us_load`` (seed 2) and ``tlb_pages`` (seed 10) reported exactly the
-6 and 4 planted reads, and with every fifth write address moved up a line,
-``us_store`` (seed 4) reported all 26, each with a clean scoreboard.
+6 and 4 planted reads, each with a clean scoreboard. The write checks were
+shown to fail the same way on the store buffer that writes bursts. In the
+edge build's ``us_store`` (seed 4, 77 write transactions), every fifth AW
+address reported a line higher gave exactly the 15 planted address errors,
+and the last strobe of every tenth transaction reported inverted gave the 7
+planted strobe errors, each with a clean scoreboard. With the cut at 256
+beats left out of a copy of the model, ``burst_error`` in the ``x_small``
+build (seed 403) reported the 6 rounds whose error lies above a 2 KB cut as
+faults at the wrong element, together with 42 address errors. With the B
+of each write taken as outstanding for eight more cycles in a copy of the
+memory, the server build's ``us_store`` (seed 3) with AWREADY held until
+WVALID reported the one W beat that arrived inside that window.
 
 The translation checks were also shown to fail in copies of ``random_xlate``
 with a planted fault. With the fence after each moved page left out, seeds
@@ -496,8 +506,9 @@ reported but do not fail the target.
        and a port D request for its ready while a burst was part-way
        through, and some burst must have four beats or more
    * - ``aw_after_w``
-     - 200 generated ops of every class, two thirds of them stores, with the
-       memory holding AWREADY until it sees WVALID. At least a quarter of
+     - generated ops of every class (200 unless ``+OPS`` says otherwise),
+       about two thirds of them stores, with the memory holding AWREADY
+       until it sees WVALID. At least a quarter of
        the write transactions must have a beat taken ahead of their AW
    * - ``store_flush``
      - a store held uncommitted behind an older LMUL 8 store that drains
@@ -1744,6 +1755,15 @@ Not yet covered
 
 The runs listed in ``dv/tests/known_issues.txt`` fail on the design, each
 with its reason there.
+
+No op is long enough for a burst of 256 beats. The longest contiguous store,
+eight registers, is 2 KB in ``x_large`` (32 beats of 64 bytes), so the cut
+at 256 beats is met only where it falls inside a page, at a 2 KB boundary in
+the builds with a 64-bit port, and no AWLEN above 32 is ever seen. The model
+translates every element at dispatch, so the rule that pass 2 of a
+contiguous store translates once per page, and can fault only on the first
+request of a page, is not checked: no test changes a page table under a
+store that has finished pass 1.
 
 The address monitor's path for translations the TLB may still hold is taken
 by ``stale_xlate`` (``stale_reads`` was 91 in the server build, seed 301,

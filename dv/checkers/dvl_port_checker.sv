@@ -221,8 +221,8 @@ module dvl_port_checker #(
   else $error("read burst is neither a line nor one element");
 
   // a store burst of port-wide beats from a port-aligned address stays in its 4 KB page
-  function automatic bit aw_in_page(input [11:0] page_ofs, input [7:0] len);
-    return int'(page_ofs) + (int'(len) + 1) * (AXI_DATA_W / 8) <= 4096;
+  function automatic bit aw_in_page(input [11:0] offset, input [7:0] len);
+    return int'(offset) + (int'(len) + 1) * (AXI_DATA_W / 8) <= 4096;
   endfunction
 
   a_aw_shape : assert property (@(posedge clk) disable iff (rst)
