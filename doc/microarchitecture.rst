@@ -783,6 +783,22 @@ window. Two transaction slots hold the burst being written and the next
 one, which forms its AW and requests its rows as soon as its first line
 arrives.
 
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - line register
+     - the line joins the open burst, or takes a transaction slot for the
+       next one, and its byte map goes to the queue
+   * - transaction slot
+     - the AW of the burst, and its rows requested in order
+   * - row buffer
+     - each row rotated as it arrives
+   * - W register
+     - the beat taken from the window at the head of the row buffer, with
+       its strobes from the queued byte map
+
 A line of a non-idempotent page is written one active element per
 transaction in address order: AWADDR is the element's address, AWLEN is 0
 and AWSIZE is EEW, and the single beat comes from the window of the beat
