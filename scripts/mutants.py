@@ -166,7 +166,7 @@ def draw(args):
     taken = {(row["file"], row["old"]) for row in rows}
     pools = {"control": [], "data": []}
     sources = {}
-    for unit in UNITS:
+    for unit in args.units or UNITS:
         top = os.path.join(args.rtl, f"dvl_{unit}.v")
         if not os.path.exists(top):
             sys.exit(f"draw: {top} is missing, every unit must exist before the draw")
@@ -361,6 +361,7 @@ def main():
     draw_parser.add_argument("--rtl", default="rtl")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--test", required=True, help="run line for every new row, as in regress.txt")
+    draw_parser.add_argument("--units", nargs="*", help="draw from these units only, to refill a rebuilt unit's share")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     run_parser.add_argument("--rtl", default="rtl")
