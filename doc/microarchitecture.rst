@@ -148,8 +148,10 @@ Channels
        last active byte. The last request of a pass has ``streq_last``.
        ``streq_eew`` is the element width in memory and ``streq_emap`` is
        set when the map holds ``RUN_MAX`` entries of valid bit and 6-bit
-       offset instead of a byte mask. ``streq_seg`` and ``streq_field`` are
-       the segment and field of ``streq_elem``
+       offset instead of a byte mask. A byte map comes only from the line
+       walker, which the store port relies on (see `Store translation`_).
+       ``streq_seg`` and ``streq_field`` are the segment and field of
+       ``streq_elem``
    * - ``p1_*``
      - tlb to opq
      - one result per pass-1 request, in order: fault and cause, first
@@ -424,6 +426,39 @@ While a request is held in T2 by the load output, the set of store queue
 entries older than it is compared again every cycle. A store entry can
 complete and be taken by a younger store during the hold. A mark kept from
 T1 would then park the load behind a store that cannot complete before it.
+
+Store translation
+-----------------
+
+The store port holds one request in T1 and one in T2. A request that misses
+in T2 waits there for its walk or for a free walk slot, and one whose lookup
+met an array write repeats its lookup from T2. Pass-1 requests send their
+result on ``p1_*`` and pass-2 requests on ``sp_*``.
+
+Pass 2 of a contiguous store is translated once per 4 KB page. The port
+takes a pass-2 LINE request with a byte map (``streq_emap`` = 0) as
+contiguous, because only the line walker sends byte maps and it sends the
+lines of an op in address order. The first contiguous request of an op in a
+page is looked up as usual. When it translates without a fault, its age,
+its virtual page (address bits 63 to 12), its physical page and its
+non-idempotent bit become the held page. Every later contiguous request of
+the same age in the same virtual page takes the held page in T2. It makes no
+use of its lookup, requests no walk and does not repeat its lookup after an
+array write. The permission and attribute checks depend on the page alone,
+so the held page passed them already, and a pass-2 fault can only be
+reported on a request that was looked up.
+
+The choice is made as a request enters T2, against the held page as the
+request leaving T2 in the same cycle sets it, so the lines of one page
+follow each other without a gap. The last request of the pass, a flush of
+the held age, an SFENCE.VMA and an attribute table write drop the held
+page. A request whose held page is dropped while it waits in T2 for the
+store output falls back on the lookup it took in T1.
+
+Pass-1 requests, requests with an element map (strided, indexed and masked
+unit-stride segment stores) and MISALIGN and END requests are looked up
+every time. The line walker also sends unmasked unit-stride segment stores
+with a byte map, and their pass 2 uses held pages in the same way.
 
 Tracker match
 -------------

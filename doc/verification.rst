@@ -362,7 +362,11 @@ reported but do not fail the target.
        a superpage over resident 4 KB entries, permissions, Bare mode,
        attribute regions and split superpages, flush and cancel of parked
        requests, signature parking, walk-slot waiters released oldest first,
-       and fills over entries that a lookup hits in the same cycle
+       fills over entries that a lookup hits in the same cycle, and pass-2
+       lines of contiguous stores that take the held page of their op after
+       it has left the array, with a flush of younger ages held over the
+       pass. The TLB checker asserts that every later line of such a page
+       takes exactly the translation of its first line, with no lookup
    * - ``unit_trk``
      - the trackers alone against an independent model: merging, no-merge
        after a store completion, a flush and a cancellation, every buffer

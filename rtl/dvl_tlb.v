@@ -694,6 +694,8 @@ module dvl_tlb #(
       .st_alloc(st_alloc),
       .st_alloc_need(st_alloc_need),
       .st_flush_all(st_flush_all),
+      .sfence_fire(sfence_fire),
+      .table_write(table_write),
       .busy(st_busy)
   );
 

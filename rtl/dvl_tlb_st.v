@@ -103,6 +103,8 @@ module dvl_tlb_st #(
     st_alloc,
     st_alloc_need,
     st_flush_all,
+    sfence_fire,
+    table_write,
     busy
 );
 
@@ -207,6 +209,10 @@ module dvl_tlb_st #(
   output reg st_alloc_need;
   output reg st_flush_all;
 
+  // translation changes
+  input sfence_fire;
+  input table_write;
+
   output busy;
 
   localparam VPN_W = `DVL_VPN_W;
@@ -278,6 +284,14 @@ module dvl_tlb_st #(
   reg [NWALK-1:0] s2_wmatch_reg;
   reg s2_same_ld_reg;
   reg s2_same_st_reg;
+  reg s2_reuse_reg;
+
+  // held page of the contiguous op in pass 2
+  reg hold_valid_reg;
+  reg [AGE_W-1:0] hold_age_reg;
+  reg [51:0] hold_vpage_reg;
+  reg [PPN_W-1:0] hold_ppn_reg;
+  reg hold_ni_reg;
 
   // t1 address, new or retried
   assign s2_vpn = s2_vaddr_reg[47:12];
@@ -296,12 +310,15 @@ module dvl_tlb_st #(
 
   // store t2 conditions
   reg sp_valid_reg;
+  // a line whose held page is dropped while it waits in t2 falls back on its own lookup
+  wire st_reuse = s2_reuse_reg && hold_valid_reg;
   wire st_blocked = s2_wait_walk_reg || s2_wait_slot_reg || s2_retry_reg;
   wire st_out_stall = s2_pass2_reg && sp_valid_reg && !sp_ready;
   wire st_translate = ((s2_kind_reg == `DVL_REQ_LINE) || (s2_kind_reg == `DVL_REQ_PREFETCH)) && !s2_fault_reg
       && !s2_bare_reg && !s2_noncanon_reg;
   wire st_bare_line = (s2_kind_reg == `DVL_REQ_LINE) && !s2_fault_reg && s2_bare_reg;
-  wire st_need_walk = (st_translate && (s2_stale_reg || !s2_hit_reg)) || (st_bare_line && s2_stale_reg);
+  wire st_need_walk = !st_reuse && ((st_translate && (s2_stale_reg || !s2_hit_reg))
+      || (st_bare_line && s2_stale_reg));
   wire st_active = s2_valid_reg && !st_blocked && !st_kill_now;
   wire st_emit = st_active && !st_need_walk && !st_out_stall;
   wire st_miss = st_active && st_need_walk;
@@ -333,6 +350,9 @@ module dvl_tlb_st #(
       st_cause = `DVL_CAUSE_ST_MISALIGN;
     end else if (s2_kind_reg == `DVL_REQ_END) begin
       st_fill = `DVL_FILL_END;
+    end else if (st_reuse) begin
+      st_line = {hold_ppn_reg, s2_vaddr_reg[11:6]};
+      st_ni   = hold_ni_reg;
     end else if (s2_fault_reg) begin
       st_fault = 1'b1;
       st_cause = s2_fault_page_reg ? `DVL_CAUSE_ST_PAGE : `DVL_CAUSE_ST_ACCESS;
@@ -388,6 +408,42 @@ module dvl_tlb_st #(
     end
   end
 
+  // A contiguous pass-2 line that translates without a fault sets the held page. The last
+  // request of the pass, an sfence.vma or an attribute table write drops it, and so does a flush
+  // of its age unless a line that survives the flush sets it again in that cycle.
+  wire st_contig = s2_pass2_reg && !s2_emap_reg && (s2_kind_reg == `DVL_REQ_LINE);
+  wire hold_load = st_emit && st_contig && !st_fault && !s2_last_reg;
+  wire hold_drop = (st_emit && s2_pass2_reg && s2_last_reg) || sfence_fire || table_write;
+  wire hold_kill = killed_by_flush(hold_age_reg, s_flush_valid, s_flush_age);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_valid_reg <= 1'b0;
+    end else if (hold_drop) begin
+      hold_valid_reg <= 1'b0;
+    end else if (hold_load) begin
+      hold_valid_reg <= 1'b1;
+    end else if (hold_kill) begin
+      hold_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_load) begin
+      hold_age_reg <= s2_age_reg;
+      hold_vpage_reg <= s2_vaddr_reg[63:12];
+      hold_ppn_reg <= st_line[LINE_W-1:6];
+      hold_ni_reg <= st_ni;
+    end
+  end
+
+  // A later contiguous pass-2 line of the op in the held page takes the held translation. The
+  // choice is made as the line enters t2, against the page its predecessor sets in that cycle.
+  wire s1_contig = s1_pass2_reg && !s1_emap_reg && (s1_kind_reg == `DVL_REQ_LINE);
+  wire s1_after_s2 = (s1_age_reg == s2_age_reg) && (s1_vaddr_reg[63:12] == s2_vaddr_reg[63:12]);
+  wire s1_in_hold = hold_valid_reg && (s1_age_reg == hold_age_reg) && (s1_vaddr_reg[63:12] == hold_vpage_reg);
+  wire s1_reuse = s1_contig && !hold_drop && (hold_load ? s1_after_s2 : (s1_in_hold && !hold_kill));
+
   // store t1 and t2 registers
   wire s1_advance = s1_valid_reg && (!s2_valid_reg || s2_finish);
   assign streq_ready = !rst && (!s1_valid_reg || s1_advance);
@@ -425,6 +481,7 @@ module dvl_tlb_st #(
       s2_wait_walk_reg <= 1'b0;
       s2_wait_slot_reg <= 1'b0;
       s2_retry_reg <= 1'b0;
+      s2_reuse_reg <= 1'b0;
     end else if (s1_advance) begin
       s2_valid_reg <= !killed_by_flush(s1_age_reg, s_flush_valid, s_flush_age);
       s2_age_reg <= s1_age_reg;
@@ -447,6 +504,7 @@ module dvl_tlb_st #(
       s2_retry_reg <= 1'b0;
       s2_fault_reg <= 1'b0;
       s2_fault_page_reg <= 1'b0;
+      s2_reuse_reg <= s1_reuse;
     end else if (s2_finish) begin
       s2_valid_reg <= 1'b0;
       s2_wait_walk_reg <= 1'b0;

@@ -18,6 +18,7 @@ module dvl_tlb_checker #(
     input clk,
     input rst,
     input s_flush_valid,
+    input [AGE_W-1:0] s_flush_age,
     input cancel_valid,
 
     input                  ldreq_valid,
@@ -48,6 +49,19 @@ module dvl_tlb_checker #(
     input [      AGE_W-1:0] sp_age,
     input [`DVL_FILL_W-1:0] sp_fill,
     input [     LINE_W-1:0] sp_line,
+
+    input                  st_emit,
+    input                  st_pass2,
+    input                  st_emap,
+    input [`DVL_REQ_W-1:0] st_kind,
+    input                  st_last,
+    input [     AGE_W-1:0] st_age,
+    input [          51:0] st_vpage,
+    input                  st_reuse,
+    input                  st_fault,
+    input [    LINE_W-7:0] st_page,
+    input                  st_ni,
+    input                  table_write,
 
     input              s_sfence_valid,
     input              s_sfence_ready,
@@ -88,6 +102,8 @@ module dvl_tlb_checker #(
     input [TLB_SP-1:0]                      sp_global,
     input [TLB_SP*`DVL_ASID_W-1:0]          sp_asid
 );
+
+  `include "dvl_func.vh"
 
   localparam ENTRIES = TLB_SETS * TLB_WAYS;
   localparam VPN_W = `DVL_VPN_W;
@@ -216,6 +232,53 @@ module dvl_tlb_checker #(
 
   a_fill_no_multi: assert property (fill_valid |=> !array_multi());
 
+  // Contiguous pass-2 lines are translated once per page of their op. The first line of a page
+  // that translates without a fault is recorded here, and every later line of the op in that
+  // page must take the recorded translation without a lookup. Only one store is in pass 2 at a
+  // time, so the last line of a pass ends every record.
+  typedef struct packed {
+    bit [LINE_W-7:0] page;
+    bit ni;
+  } held_t;
+
+  held_t held[bit [AGE_W+51:0]];
+  bit [AGE_W+51:0] held_key;
+  bit [AGE_W+51:0] held_keys[$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held.delete();
+    end else begin
+      held_key = {st_age, st_vpage};
+      if (st_emit && st_pass2 && !st_emap && st_kind == `DVL_REQ_LINE) begin
+        if (st_reuse) begin
+          a_reuse_held: assert (held.exists(held_key))
+          else $error("age %0d page %h: line takes a held translation that no earlier line gave", st_age,
+                      st_vpage);
+          if (held.exists(held_key)) begin
+            a_reuse_same: assert (!st_fault && st_page == held[held_key].page
+                                  && st_ni == held[held_key].ni)
+            else $error("age %0d page %h: held translation %h ni %0d, line gives %h ni %0d fault %0d", st_age,
+                        st_vpage, held[held_key].page, held[held_key].ni, st_page, st_ni,
+                        st_fault);
+          end
+        end else begin
+          a_reuse_taken: assert (!held.exists(held_key))
+          else $error("age %0d page %h: line looked up again in a page its op already translated", st_age,
+                      st_vpage);
+          if (!st_fault) held[held_key] = '{page: st_page, ni: st_ni};
+        end
+      end
+      held_keys.delete();
+      foreach (held[key]) begin
+        if ((st_emit && st_pass2 && st_last) || (s_flush_valid && age_younger(key[AGE_W+51:52], s_flush_age))
+            || (s_sfence_valid && s_sfence_ready) || table_write)
+          held_keys.push_back(key);
+      end
+      foreach (held_keys[i]) held.delete(held_keys[i]);
+    end
+  end
+
 endmodule
 
 bind dvl_tlb dvl_tlb_checker #(
@@ -236,6 +299,7 @@ bind dvl_tlb dvl_tlb_checker #(
     .clk(clk),
     .rst(rst),
     .s_flush_valid(s_flush_valid),
+    .s_flush_age(s_flush_age),
     .cancel_valid(cancel_valid),
     .ldreq_valid(ldreq_valid),
     .ldreq_ready(ldreq_ready),
@@ -262,6 +326,18 @@ bind dvl_tlb dvl_tlb_checker #(
     .sp_age(sp_age),
     .sp_fill(sp_fill),
     .sp_line(sp_line),
+    .st_emit(u_st.st_emit),
+    .st_pass2(u_st.s2_pass2_reg),
+    .st_emap(u_st.s2_emap_reg),
+    .st_kind(u_st.s2_kind_reg),
+    .st_last(u_st.s2_last_reg),
+    .st_age(u_st.s2_age_reg),
+    .st_vpage(u_st.s2_vaddr_reg[63:12]),
+    .st_reuse(u_st.st_reuse),
+    .st_fault(u_st.st_fault),
+    .st_page(u_st.st_line[LINE_W-1:6]),
+    .st_ni(u_st.st_ni),
+    .table_write(table_write),
     .s_sfence_valid(s_sfence_valid),
     .s_sfence_ready(s_sfence_ready),
     .s_sfence_vaddr(s_sfence_vaddr),

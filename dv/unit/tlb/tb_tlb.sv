@@ -355,6 +355,7 @@ module tb_tlb #(
     int elem;
     int sq;
     bit last;
+    bit emap;
     longint kill_cycle;
   } store_t;
 
@@ -394,6 +395,7 @@ module tb_tlb #(
   always @(posedge clk) if (s_apb_psel && s_apb_penable && s_apb_pwrite) last_table_write = cycle;
   int flushes = 0;
   int multi_flushes = 0;
+  int held_lines = 0;
 
   always @(posedge clk) begin
     if ($test$plusargs("trace") && !rst) begin
@@ -407,6 +409,7 @@ module tb_tlb #(
     cycle <= cycle + 1;
     if (!rst && dut.ld_flush_all) multi_flushes++;
     if (!rst && dut.st_flush_all) multi_flushes++;
+    if (!rst && dut.u_st.st_emit && dut.u_st.st_reuse) held_lines++;
   end
 
   // load driver, acting as agen
@@ -591,6 +594,7 @@ module tb_tlb #(
             streq_ofs <= 6'(st_cur.va);
             streq_map <= {32'(st_cur.elem), 32'(st_cur.va)};
             streq_count <= COUNT_W'(st_cur.elem);
+            streq_emap <= st_cur.emap;
             streq_seg <= VL_W'(st_cur.elem / 2);
             streq_field <= 3'(st_cur.elem % 2);
           end else begin
@@ -645,7 +649,8 @@ module tb_tlb #(
             x.cause = `DVL_CAUSE_ST_MISALIGN;
           end
           if (sp_age != t.age || sp_vaddr != t.va || sp_elem != VL_W'(t.elem) || sp_last != t.last
-              || sp_map != {32'(t.elem), 32'(t.va)} || sp_seg != VL_W'(t.elem / 2) || sp_field != 3'(t.elem % 2))
+              || sp_map != {32'(t.elem), 32'(t.va)} || sp_seg != VL_W'(t.elem / 2) || sp_field != 3'(t.elem % 2)
+              || sp_emap != t.emap)
             fail($sformatf("sp payload for elem %0d", t.elem));
           if (t.kind == `DVL_REQ_END) begin
             if (sp_fill != `DVL_FILL_END) fail($sformatf("sp end: fill %0d", sp_fill));
@@ -925,15 +930,22 @@ module tb_tlb #(
           void'(push_load(age, kind, rand_va()));
         end
       end else begin
-        int n = $urandom_range(1, 4);
+        // a byte-map op walks lines upwards from a start near the end of a page now and then, so
+        // its pass 2 crosses pages, and ends in a misaligned or end request at times
+        bit emap = $urandom_range(0, 1);
+        int n = emap ? $urandom_range(1, 4) : $urandom_range(1, 8);
         bit pass2 = $urandom_range(0, 1);
+        u64 line_va = rand_va() & ~u64'(63);
+        if (!emap && $urandom_range(0, 3) == 0) line_va |= u64'(64 * $urandom_range(61, 63));
         for (int i = 0; i < n; i++) begin
           store_t t;
           int k = $urandom_range(0, 99);
           t.age = age;
           t.pass2 = pass2;
+          t.emap = emap;
           t.kind = (k < 85) ? `DVL_REQ_LINE : (k < 92) ? `DVL_REQ_MISALIGN : `DVL_REQ_END;
-          t.va = rand_va();
+          t.va = emap ? rand_va() : line_va + u64'(64 * i) + u64'($urandom_range(0, 63));
+          if (!emap && i < n - 1) t.kind = `DVL_REQ_LINE;
           t.vend = t.va + u64'($urandom_range(0, 63));
           t.elem = $urandom_range(0, 255);
           t.sq = $urandom_range(0, SQ_DEPTH - 1);
@@ -1283,6 +1295,91 @@ module tb_tlb #(
     set_region(7, 0, 0, 0, 0, 12, 0);
   endtask
 
+  // one pass-2 byte-map store line in a page of the op
+  task automatic push_store_line(bit [AGE_W-1:0] age, u64 va, bit emap, bit last);
+    store_t t;
+    t.age = age;
+    t.pass2 = 1;
+    t.kind = `DVL_REQ_LINE;
+    t.va = va;
+    t.vend = va + 7;
+    t.elem = int'(va[11:6]);
+    t.sq = 0;
+    t.last = last;
+    t.emap = emap;
+    t.kill_cycle = -1;
+    st_todo.push_back(t);
+  endtask
+
+  function automatic int walks_of(u64 vpn);
+    int count = 0;
+    foreach (walk_req_log[i]) if (walk_req_log[i] == vpn) count++;
+    return count;
+  endfunction
+
+  task automatic store_page_cases();
+    u64 vpn = 64'h4567_00;
+    bit [AGE_W-1:0] age;
+    $display("[tb] contiguous pass-2 stores translated once per page");
+    table4k[vpn] = make_pte(64'hb00, 1, 1, 0, 0, 0, 1, 1);
+    table4k[vpn+1] = make_pte(64'hb01, 1, 1, 0, 0, 0, 1, 1);
+    // pages of the same set, twice as many as its ways for each of two rounds, which push the
+    // first page out of the array whatever the victim and the free ways
+    for (int k = 1; k <= 4 * TLB_WAYS; k++)
+      table4k[vpn+u64'(k*TLB_SETS*4)] = make_pte(64'hc00 + u64'(k), 1, 1, 0, 0, 0, 1, 1);
+    sfence(1, vpn << 12, 0, 0);
+    sfence(1, (vpn + 1) << 12, 0, 0);
+    walk_req_log.delete();
+    age = new_age();
+    push_store_line(age, vpn << 12, 0, 0);
+    wait_quiet();
+    if (walks_of(vpn) != 1) fail($sformatf("first line of the page: %0d walks, expected 1", walks_of(vpn)));
+    for (int k = 1; k <= 2 * TLB_WAYS; k++) expect_load((vpn + u64'(k * TLB_SETS * 4)) << 12, new_age());
+    wait_quiet();
+    for (int i = 1; i < 8; i++) push_store_line(age, (vpn << 12) | u64'(64 * i), 0, 0);
+    wait_quiet();
+    if (walks_of(vpn) != 1)
+      fail($sformatf("later lines of the held page walked again (%0d walks)", walks_of(vpn)));
+    // an element-map line and a line of the next page are looked up
+    push_store_line(age, (vpn << 12) | 64'h400, 1, 0);
+    wait_quiet();
+    if (walks_of(vpn) != 2) fail($sformatf("element-map line: %0d walks of its page, expected 2", walks_of(vpn)));
+    push_store_line(age, ((vpn + 1) << 12) | 64'h40, 0, 1);
+    wait_quiet();
+    if (walks_of(vpn + 1) != 1) fail($sformatf("next page: %0d walks, expected 1", walks_of(vpn + 1)));
+    // the same age after the last line of the pass starts a new held page
+    for (int k = 2 * TLB_WAYS + 1; k <= 4 * TLB_WAYS; k++)
+      expect_load((vpn + u64'(k * TLB_SETS * 4)) << 12, new_age());
+    wait_quiet();
+    push_store_line(age, (vpn << 12) | 64'h80, 0, 1);
+    wait_quiet();
+    if (walks_of(vpn) != 3) fail($sformatf("a new op of the same age: %0d walks of the page, expected 3", walks_of(vpn)));
+    // A flush held over a whole pass drops the stale age of the last held page in the cycle
+    // the op sets its own, which must stay held. The flush squashes nothing that is in flight.
+    begin
+      bit [AGE_W-1:0] live = new_age();
+      bit [AGE_W-1:0] young = live + 8;
+      int held_before;
+      push_store_line(young, ((vpn + 1) << 12) | 64'h100, 0, 0);
+      push_store_line(young, ((vpn + 1) << 12) | 64'h140, 0, 1);
+      wait_quiet();
+      if (commit_seen && age_younger(commit_age_model, live)) fail("commit age younger than the live store");
+      held_before = held_lines;
+      @(posedge clk);
+      s_flush_valid <= 1;
+      s_flush_age <= live;
+      push_store_line(live, (vpn << 12) | 64'h200, 0, 0);
+      push_store_line(live, (vpn << 12) | 64'h240, 0, 1);
+      wait_quiet();
+      s_flush_valid <= 0;
+      if (held_lines != held_before + 1)
+        fail($sformatf("under a flush of younger ages: %0d lines took the held page, expected 1", held_lines - held_before));
+    end
+    table4k.delete(vpn);
+    table4k.delete(vpn + 1);
+    for (int k = 1; k <= 4 * TLB_WAYS; k++) table4k.delete(vpn + u64'(k * TLB_SETS * 4));
+  endtask
+
   task automatic attribute_cases();
     $display("[tb] attribute regions");
     // a region inside a superpage splits it
@@ -1406,6 +1503,7 @@ module tb_tlb #(
     conflict_cases();
     ni_cases();
     attribute_cases();
+    store_page_cases();
 
     $display("[tb] table write during traffic");
     build_tables(1);
@@ -1427,6 +1525,8 @@ module tb_tlb #(
     if (dead_seen == 0) fail("no dead fill seen");
     $display("[tb] %0d non-idempotent requests", ni_seen);
     if (ni_seen == 0) fail("no non-idempotent request seen");
+    $display("[tb] %0d pass-2 lines took the held page of their op", held_lines);
+    if (held_lines == 0) fail("no pass-2 line took a held page");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
