@@ -638,6 +638,17 @@ element placed to miss.
 Every test runs on seed 1 in both shipped builds. ``perf_gather_miss`` also
 runs on seed 2 in the server build.
 
+The issue model places each destination group at a random register base, so
+the number of LMUL=8 loads that fit in flight (six or seven in the server
+build) depends on where the earlier groups fell. The draws follow the cycles
+in which ops complete, so a change of one cycle anywhere in the design can
+move the unit-stride stream figures by a few percent, up or down. The server
+line-aligned stream fell from 98.0% to 95.8% of the port in this way when
+the park queue began to release its oldest entry first. The TLB took every
+request of the window in the cycle it was offered before and after the
+change, and the 24 cycles were lost at op starts that waited for a dispatch
+held back by the register placement.
+
 Reference programs
 ------------------
 

@@ -127,7 +127,7 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 
 - The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. No top-level test has run on the synthesized netlist yet, because its Verilator build does not finish in the time a run here has.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
-- The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and lowered the server line-aligned stream from 98.0% to 95.8% of the port (24 more cycles in its window). The cause of the second has not been traced. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill, except on the pass-2 lines of a contiguous store that take the held page of their op.
+- The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle. The server line-aligned stream went from 98.0% to 95.8% of the port with the same change (24 more cycles in its window), but not through a TLB stall. In both versions the TLB takes every request of the window in the cycle it is offered, and only the order in which the first eight lines leave the park queue after the first walk differs, which completes the first op a cycle earlier. That shift changes the random register placement of the testbench's issue model, which then keeps six LMUL=8 loads in flight instead of seven for about 480 cycles, and the cycles are lost at op starts that wait for dispatch (verification document, Performance). Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill, except on the pass-2 lines of a contiguous store that take the held page of their op.
 - `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
 - The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head and the op queue's order. No proof covers agen, tlb, stb or ldal, the op queue proof leaves out the completion port, the range and signature checks and the divider, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
