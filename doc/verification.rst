@@ -463,7 +463,11 @@ reported but do not fail the target.
        a superpage over resident 4 KB entries, permissions, Bare mode,
        attribute regions and split superpages, flush and cancel of parked
        requests, signature parking, walk-slot waiters released oldest first,
-       and fills over entries that a lookup hits in the same cycle
+       fills over entries that a lookup hits in the same cycle, and pass-2
+       lines of contiguous stores that take the held page of their op after
+       it has left the array, with a flush of younger ages held over the
+       pass. The TLB checker asserts that every later line of such a page
+       takes exactly the translation of its first line, with no lookup
    * - ``unit_trk``
      - the trackers alone against an independent model: merging, no-merge
        after a store completion, a flush and a cancellation, every buffer
@@ -840,6 +844,17 @@ element placed to miss.
 
 Every test runs on seed 1 in both shipped builds. ``perf_gather_miss`` also
 runs on seed 2 in the server build.
+
+The issue model places each destination group at a random register base, so
+the number of LMUL=8 loads that fit in flight (six or seven in the server
+build) depends on where the earlier groups fell. The draws follow the cycles
+in which ops complete, so a change of one cycle anywhere in the design can
+move the unit-stride stream figures by a few percent, up or down. The server
+line-aligned stream fell from 98.0% to 95.8% of the port in this way when
+the park queue began to release its oldest entry first. The TLB took every
+request of the window in the cycle it was offered before and after the
+change, and the 24 cycles were lost at op starts that waited for a dispatch
+held back by the register placement.
 
 Reference programs
 ------------------
