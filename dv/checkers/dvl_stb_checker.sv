@@ -88,6 +88,8 @@ module dvl_stb_checker #(
     row_preg,
     row_pop,
     row_filled,
+    lane_hit,
+    lane_entry,
     join_check,
     join_bytes,
     join_claims,
@@ -172,6 +174,8 @@ module dvl_stb_checker #(
   input [PREG_W-1:0] row_preg;
   input [$clog2(WIN_ROWS+1)-1:0] row_pop;
   input [WIN_ROWS-1:0] row_filled;
+  input [NADDR-1:0] lane_hit;
+  input [NADDR*3-1:0] lane_entry;
   input join_check;
   input [63:0] join_bytes;
   input [63:0] join_claims;
@@ -281,6 +285,17 @@ module dvl_stb_checker #(
       sp_take && sp_emap && sp_fill == `DVL_FILL_LIVE
       |-> count_ones(entry_bytes(sp_map, int'(sp_count), sp_eew))
       == (entry_count(sp_map, int'(sp_count)) << sp_eew));
+
+  // the assembly lanes of a cycle take different entries of the run
+  function automatic bit lanes_distinct(input bit [NADDR-1:0] hit, input bit [NADDR*3-1:0] entry);
+    for (int a = 0; a < NADDR; a++)
+      for (int b = a + 1; b < NADDR; b++)
+        if (hit[a] && hit[b] && entry[a*3+:3] == entry[b*3+:3]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  lanes_one_entry :
+  assert property (@(posedge clk) disable iff (rst) lanes_distinct(lane_hit, lane_entry));
 
   // elements join a transaction only where they write none of its bytes
   join_disjoint :
@@ -475,6 +490,8 @@ bind dvl_stb dvl_stb_checker #(
     .row_preg(u_rows.push_preg),
     .row_pop(u_rows.pop_count),
     .row_filled(u_rows.head_filled),
+    .lane_hit(u_elem.u_asm.lane_hit),
+    .lane_entry(u_elem.u_asm.lane_entry),
     .join_check(u_elem.decide && u_elem.open_any && !u_elem.dr_ni_reg),
     .join_bytes(u_elem.join_starts),
     .join_claims(u_elem.open_next ? u_elem.open_hi : u_elem.open_lo),
