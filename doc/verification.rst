@@ -1076,8 +1076,8 @@ to a copy of ``rtl/`` in ``build/formal-faults`` and runs its proof. A row
 counts as caught only when the proof gives a counterexample from reset. Where
 the k-induction step fails first, the same harness must then fail a bounded
 check of depth 16 from reset. All 14 rows are caught. Rows 13 and 14 need the
-bounded check, whose counterexamples reach step 15, and take about ten minutes
-each, so a run with ``FORMAL_JOBS=2`` takes about half an hour.
+bounded check, whose counterexamples reach step 15, so a run with
+``FORMAL_JOBS=2`` took 18 minutes on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1133,7 +1133,7 @@ each, so a run with ``FORMAL_JOBS=2`` takes about half an hour.
    * - 12
      - a store lookup with a multiple hit counts as a hit
      - ``dvl_tlb_multi``
-     - ``pass1_single``
+     - ``store_single`` (``pass1_single`` in an earlier run)
    * - 13
      - a load lookup with a multiple hit walks without a flush
      - ``dvl_tlb_flush``
