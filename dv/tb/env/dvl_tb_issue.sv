@@ -83,6 +83,8 @@ module dvl_tb_issue
   dvl_env env;
   dvl_flight flights[$];
   dvl_flight presented;
+  // the op a timed flush aims at, whose copy is sent again without the timer
+  dvl_op_item timed_victim;
 
   bit uop_valid_q;
   bit commit_q;
@@ -445,6 +447,10 @@ module dvl_tb_issue
       if (env.knobs.redispatch && !f.item.flush_on_stall) begin
         item = f.item.clone();
         item.op = dvl_op_util::clone(f.item.op);
+        if (f.item == timed_victim) begin
+          item.flush_after = 0;
+          item.flush_when_oldest = 0;
+        end
         again.push_front(item);
       end
     end
@@ -506,7 +512,7 @@ module dvl_tb_issue
     int target;
     target = -1;
     foreach (flights[i]) begin
-      if (flights[i].item.flush_on_stall && !flights[i].committed) break;
+      if ((flights[i].item.flush_on_stall || flights[i].item.flush_after > 0) && !flights[i].committed) break;
       target = i;
       if (!(flights[i].completed && !flights[i].trapped)) break;
     end
@@ -744,6 +750,28 @@ module dvl_tb_issue
         if (!flushing && flights[i].item.flush_on_stall &&
             (env.stall_hit || longint'(cycle) > flights[i].dispatch_cycle + 2000 ||
              (flights[i].item.flush_on_walk && stale_walk_open()))) begin
+          withdraw();
+          do_flush(flights[i].op.age[AGE_W-1:0] - 1);
+          flushing = 1;
+        end
+        if (!flushing && flights[i].item.flush_when_oldest && flights[i].oldest_store_cycle < 0) begin
+          flights[i].oldest_store_cycle = longint'(cycle);
+          for (int j = 0; j < i; j++)
+          if (!flights[j].completed && flights[j].op.store) flights[i].oldest_store_cycle = -1;
+        end
+        if (!flushing && flights[i].item.flush_after > 0 && !flights[i].completed &&
+            (flights[i].item.flush_when_oldest ?
+                 flights[i].oldest_store_cycle >= 0 &&
+                 longint'(cycle) >= flights[i].oldest_store_cycle + longint'(flights[i].item.flush_after) :
+                 longint'(cycle) >= flights[i].dispatch_cycle + longint'(flights[i].item.flush_after))) begin
+          env.timed_flushes++;
+          begin
+            bit oldest;
+            oldest = flights[i].op.store;
+            for (int j = 0; j < i; j++) if (!flights[j].completed && flights[j].op.store) oldest = 0;
+            if (oldest) env.timed_flushes_oldest++;
+          end
+          timed_victim = flights[i].item;
           withdraw();
           do_flush(flights[i].op.age[AGE_W-1:0] - 1);
           flushing = 1;

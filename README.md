@@ -27,7 +27,7 @@ Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, wri
 | dvl_tlb | two-port translation, sectored and superpage arrays, walks, park queue, SFENCE.VMA, attribute table |
 | dvl_trk | line trackers with replay lists, AXI read IDs, line buffers, non-idempotent element reads, in-order write-back head |
 | dvl_ldal | write-back descriptors, rotation, element-map gather, segment deinterleave, carried lane word, mask and tail policy, faults, load completion |
-| dvl_stb | store data gathering from byte and element maps, segment interleave, commit gate, one write transaction at a time, store completion |
+| dvl_stb | contiguous store bursts from one row stream, element stores assembled into two transaction buffers, segment fields by counters, commit gate, one write transaction at a time, store completion |
 | dvl_axi | AXI4 master, burst formation, registered channels, error mapping |
 
 `doc/microarchitecture.rst` describes the channels between the units and `doc/protocol_models.rst` the Murphi models of the replay protocol.
@@ -40,7 +40,7 @@ Built and tested (`make test`):
 - Strided loads and stores with any signed stride, including zero and negative, and indexed loads and stores, ordered and unordered, with index EEW 8 to 64. NADDR element addresses a cycle from adders, index rows read on lane port A, and consecutive elements in one line coalesced into one line request of up to eight elements
 - Segment loads and stores, unit-stride, strided and indexed, with two to eight fields, masked per segment, with vstart and trimmed vl counted in segments. A load segment writes nothing until all its lines have arrived, and a store segment that straddles a line inside its page is written as one two-line transaction
 - Line trackers with replay lists: a request to a line already in flight joins its read. Reads in flight become no-merge at a flush or a fault cancellation, and a store write response makes no-merge only the trackers of the lines it wrote
-- Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
+- Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order, contiguous stores as bursts of up to a page and other stores as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
 - Flush by age at every stage, with squashed requests drained as dead fills
 - Sv39 and Sv48 translation with a sectored 4 KB array, a superpage array, concurrent walks joined by page, walk responses in any order, next-page prefetch, permission, canonical and PA_W checks, Bare and M mode
 - SFENCE.VMA by address, ASID, both and global, with invalidate-during-refill, and a whole-TLB flush on a multiple hit
@@ -106,7 +106,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
-| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.7% of lines (3,014 of 3,024), 99.4% of branches (1,450 of 1,459), 123 of 123 cover points | `make coverage` |
+| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.7% of lines (3,012 of 3,021), 99.6% of branches (1,453 of 1,459), 142 of 142 cover points | `make coverage` |
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`) | every proof passes | 10 of 10, 8 proved by k-induction and 2 by abc pdr | `make formal` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
@@ -131,8 +131,8 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and lowered the server line-aligned stream from 98.0% to 95.8% of the port (24 more cycles in its window). The cause of the second has not been traced. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
 - `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
-- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, and the TLB's fences, walk discard and multiple hits. No proof covers agen, stb or ldal, or the TLB's translations, permission checks, park queue and attribute table. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, so a change to those stages must update its harness. The op queue proof leaves out the completion port, the range and signature checks and the divider, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
-- `dv/coverage/runs.txt` holds no server random run and no `random_xlate` run, so the cover points of the translation tests (`walk`, `xlate` and the fence forms) are not part of `make coverage`.
+- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, and the TLB's fences, walk discard and multiple hits. No proof covers agen, stb or ldal, or the TLB's translations, permission checks, park queue and attribute table. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, so a change to those stages must update its harness. The op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
+- `make coverage` took 24.5 minutes with eight jobs on an eight-core machine shared with other work, most of it in the instrumented server build, against the aim of about ten.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
 
 ## Reference programs
