@@ -1054,11 +1054,13 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, prints one
 PASS or FAIL line per proof with its mode and depth, and fails if a proof fails
-or does not finish within its time limit. The ten proofs took 1 minute 54
-seconds with ``FORMAL_JOBS=2`` on a shared machine. Each harness instantiates one module
-at small sizes, drives its inputs freely under assumptions that encode the
-neighbours' rules of :doc:`interface` and :doc:`microarchitecture`, and states
-its properties as immediate assertions, because the Yosys flow takes no
+or does not finish within its time limit. The twelve proofs took 5 minutes 58
+seconds with ``FORMAL_JOBS=2`` on a shared machine with a load average above
+20, and ``dvl_stb_bytes`` alone took 5 minutes 53 seconds of that beside the
+others, within the 600-second limit of a proof. Each harness instantiates one
+module at small sizes, drives its inputs freely under assumptions that encode
+the neighbours' rules of :doc:`interface` and :doc:`microarchitecture`, and
+states its properties as immediate assertions, because the Yosys flow takes no
 sequences. The invariants that k-induction needs to close a proof are asserted
 as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla, except
 for ``dvl_tlb_fill`` and ``dvl_tlb_multi``, which ``abc pdr`` proves. PDR finds
@@ -1107,6 +1109,13 @@ and of its array instance, and the array registers.
    * - ``dvl_tlb_flush``
      - the same as ``dvl_tlb_multi``
      - proved, k-induction depth 4
+   * - ``dvl_stb``
+     - ``dvl_stb`` with its row stream, burst path, element path and
+       assembly at the x_small sizes, AGE_W = 4, SIG_W = 4, contiguous stores
+     - bounded, depth 14
+   * - ``dvl_stb_bytes``
+     - the same, with port D data that names the source of the watched byte
+     - bounded, depth 12
 
 Each property also runs in every simulation as concurrent SVA in the bound
 checker named in the table. The skid buffer checker ``dvl_skid_checker`` is
@@ -1250,6 +1259,29 @@ kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
      - ``dvl_tlb_flush``
      - invalidation
      - ``dvl_tlb_checker``: ``a_walk_after_flush``
+   * - no AW and no W beat is accepted before the oldest store is committed
+     - ``dvl_stb``
+     - ordering
+     - ``dvl_stb_checker``: ``aw_committed``, ``w_committed``
+   * - an AW is accepted only while no transaction is outstanding and no
+       error response has come since the store's last completion, every W
+       beat follows the AW of its own transaction, and no transaction has
+       more than AWLEN + 1 beats
+     - ``dvl_stb``
+     - ordering
+     - ``dvl_stb_checker``: ``aw_one_open``, ``w_after_own_aw``
+   * - a burst is aligned to the port width, has AWSIZE = log2(PB) and stays
+       inside its 4 KB page
+     - ``dvl_stb``
+     - ordering
+     - ``dvl_stb_checker``: ``aw_shape``
+   * - every byte of a contiguous store is written at most once, only after a
+       line of the store made it active, with its own byte of the register
+       group, and before the store completes OK
+     - ``dvl_stb_bytes``
+     - nothing lost, ordering
+     - ``dvl_stb_checker``: ``contiguous_in_order``, and the scoreboard for
+       the data
 
 Every harness resets the module in its first cycle and leaves reset free after
 that. The AXI harness assumes that the privilege input changes only while
@@ -1283,6 +1315,33 @@ may still be held. The pass-1 check tells a line request from an end marker by
 following the store requests in order from acceptance to result, because a
 pass-1 result carries no request kind.
 
+The store buffer harness drives ``dvl_stb`` from its ports alone. The oldest
+store stays until it completes or, while uncommitted, is flushed, its commit is
+never taken back, and no flush reaches a committed store. Port D answers each
+request once, in order, one or more cycles after it, and the slave answers a
+transaction only after its last beat. Pass-2 lines are those of a contiguous
+store (unit-stride without fields, whole-register or mask) as agen and the TLB
+send them: in address order, each from its first active byte, with active bytes
+in whole elements up to ``sth_vhi``, one offset between memory and register
+group for the whole store, one physical page for each virtual page, and no line
+after the last line, the end marker or a fault. Lines of other ages, DEAD lines,
+flushes, stalls on every channel and AXI errors are free. ``dvl_stb_bytes``
+follows one physical byte, a free constant: only the register byte that the
+store's offset puts there holds a known value, so a byte taken from any other
+place can differ from it.
+
+The store buffer proofs are bounded. At depth 14 a store reaches a second
+transaction after an OKAY response (cycle 10), and at depth 12 a store
+completes OK with the watched byte written (cycle 11). A full line of eight
+beats with its response takes 19 cycles at these sizes, so no trace reaches a
+second transaction after a full line. A missing W beat stalls its transaction,
+because the slave waits for the last beat, and is not caught by these
+properties. Strided, indexed and segment stores, which go through the element
+path, are left out: their lines follow the combining rules of the element
+path, which the harness does not model, and a free element-path input gave
+counterexamples that agen never sends (byte-map and element-map lines in one
+store).
+
 ``dvl_tlb_flush`` reads the T2 ports of ``dvl_tlb_ld`` and ``dvl_tlb_st`` and
 their stale, hit and multiple-hit registers for its strengthening invariants. A
 change to those stages must update the harness.
@@ -1302,9 +1361,15 @@ applied to a copy of its module. The faults of the TLB proofs are the rows of
 to a copy of ``rtl/`` in ``build/formal-faults`` and runs its proof. A row
 counts as caught only when the proof gives a counterexample from reset. Where
 the k-induction step fails first, the same harness must then fail a bounded
-check of depth 16 from reset. All 14 rows are caught. Rows 13 and 14 need the
-bounded check, whose counterexamples reach step 15, so a run with
-``FORMAL_JOBS=2`` took 18 minutes on a shared machine.
+check of depth 16 from reset. All 19 rows are caught. Rows 13 and 14 need the
+bounded check, whose counterexamples reach step 15, and rows 1 to 14 took 18
+minutes with ``FORMAL_JOBS=2`` on a shared machine, before the store buffer rows
+were added. Rows 15 to 19 took 12 minutes. Two store buffer faults that the
+bounded proofs miss were replaced. Without the outstanding-transaction term of
+``st_aw_valid`` no second AW appears, because the burst path presents only the
+AW of its head transaction, which stays the head until its response. A line map
+kept past the end of its line matters only in a burst of two lines, which takes
+more than 12 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1370,6 +1435,26 @@ bounded check, whose counterexamples reach step 15, so a run with
        a flush
      - ``dvl_tlb_flush``
      - ``walk_after_flush``
+   * - 15
+     - the store buffer issues the AW of a store that is not committed
+     - ``dvl_stb``
+     - ``aw_committed``
+   * - 16
+     - a burst sends one beat more than AWLEN + 1
+     - ``dvl_stb``
+     - ``w_after_aw``
+   * - 17
+     - a burst sends beats before its own AW
+     - ``dvl_stb``
+     - ``w_after_aw``, ``w_committed``
+   * - 18
+     - the rows of a burst are rotated one byte too far
+     - ``dvl_stb_bytes``
+     - ``watch_own_byte``
+   * - 19
+     - a beat takes the strobes of the next beat of its line
+     - ``dvl_stb_bytes``
+     - ``watch_own_byte``
 
 The head proof takes an arrived beat as final, which the sequencer proof shows
 for non-idempotent slots. That proof needs the generator's beat order: a bounded

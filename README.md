@@ -73,7 +73,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets, and memories outside the RAM wrapper |
 | `make test`, `make perf` | the performance tests of `dv/tests/perf.txt` alone, at a fixed 60-cycle memory latency, with their figures in `build/perf/results.txt` |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (ordering, tracker ownership, nothing lost and progress in `dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head` and `dvl_opq`, and TLB invalidation by fences, walk discard and multiple hits in `dvl_tlb_array` and `dvl_tlb`) at small sizes, one PASS or FAIL line per proof with its mode and depth, about two minutes on two jobs (needs `sby`, `yosys`, `yosys-abc` and `bitwuzla`) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (ordering, tracker ownership, nothing lost and progress in `dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head` and `dvl_opq`, TLB invalidation by fences, walk discard and multiple hits in `dvl_tlb_array` and `dvl_tlb`, and the store buffer's write order and bytes of contiguous stores in `dvl_stb`, bounded) at small sizes, one PASS or FAIL line per proof with its mode and depth, about six minutes on two jobs on a busy machine (needs `sby`, `yosys`, `yosys-abc` and `bitwuzla`) |
 | `make formal-faults` | the one-line faults of `dv/formal/faults.tsv`, each applied to a copy of `rtl/`, whose proofs must fail with a counterexample from reset (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` over the runs of `dv/coverage/runs.txt` in instrumented server, edge, `x_small` and `x_wide` builds, and the test plan's cover points of `dv/coverage/cover_points.txt`, failing below 90% of lines or of branches (report in `build/coverage/report.txt`) |
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
@@ -107,7 +107,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
 | line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.7% of lines (3,012 of 3,021), 99.6% of branches (1,453 of 1,459), 142 of 142 cover points | `make coverage` |
-| formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`) | every proof passes | 10 of 10, 8 proved by k-induction and 2 by abc pdr | `make formal` |
+| formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 12 of 12: 8 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 12 | `make formal` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (288,312 cells, before `dvl_stb` was split into its join and line units) | `make pnr-gate-reset` |
@@ -131,7 +131,7 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and lowered the server line-aligned stream from 98.0% to 95.8% of the port (24 more cycles in its window). The cause of the second has not been traced. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
 - `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
-- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, and the TLB's fences, walk discard and multiple hits. No proof covers agen, stb or ldal, or the TLB's translations, permission checks, park queue and attribute table. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, so a change to those stages must update its harness. The op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
+- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, the TLB's fences, walk discard and multiple hits, and the store buffer's write order and bytes. No proof covers agen or ldal, or the TLB's translations, permission checks, park queue and attribute table. The store buffer proofs are bounded (depths 14 and 12, short of a second transaction after a full eight-beat line), cover contiguous stores only and do not catch a missing W beat, which stalls its transaction. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, so a change to those stages must update its harness. The op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
 - `make coverage` took 24.5 minutes with eight jobs on an eight-core machine shared with other work, most of it in the instrumented server build, against the aim of about ten.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
 
