@@ -489,12 +489,14 @@ module dvl_tlb_formal #(
   wire bare_mode = (csr_satp_mode == `DVL_SATP_BARE) || (csr_priv == `DVL_PRIV_M);
   reg tk_held;
   reg sp_held;
+  reg sp_reused;
   reg [SEL_W-1:0] load_select;
   reg [SEL_W-1:0] store_select;
 
   always @(posedge clk) begin
     tk_held <= check && tk_valid && !tk_ready;
     sp_held <= check && sp_valid && !sp_ready;
+    if (dut.u_st.st_emit) sp_reused <= dut.u_st.st_reuse;
     load_select <= {read_sp[0+:TLB_SP], read_way[0+:TLB_WAYS]};
     store_select <= {read_sp[TLB_SP+:TLB_SP], read_way[TLB_WAYS+:TLB_WAYS]};
   end
@@ -549,10 +551,11 @@ module dvl_tlb_formal #(
       if (streq_valid && streq_ready)
         store_room : assert (!store_valid_reg[STORE_DEPTH-1] || store_out);
 
-      // a translated result comes only from a lookup that matched exactly one entry
+      // a translated result comes only from a lookup that matched exactly one entry, except a
+      // contiguous pass-2 line that takes the page its op held from such a lookup
       if (tk_new && tk_fill == `DVL_FILL_LIVE && !bare_mode)
         load_single : assert (one_hot(load_select));
-      if (sp_new && sp_fill == `DVL_FILL_LIVE && !bare_mode)
+      if (sp_new && sp_fill == `DVL_FILL_LIVE && !bare_mode && !sp_reused)
         store_single : assert (one_hot(store_select));
       if (p1_valid && !p1_fault && store_line && !bare_mode)
         pass1_single : assert (one_hot(store_select));
