@@ -935,7 +935,7 @@ A failing transaction reports the element of its first active byte for a
 burst, the segment (element) of the entry that started it for an element
 transaction, and its own element for a non-idempotent write, each with the
 virtual address of that first byte. ``perf_store`` (``make perf``) measures
-the server drain of unit-stride stores at LMUL=8 at 10.4 bytes a cycle.
+the server drain of unit-stride stores at LMUL=8 at 10.8 bytes a cycle.
 
 Segment stores
 ~~~~~~~~~~~~~~

@@ -1450,8 +1450,9 @@ the hierarchy kept. The counts run below the flow's cells (207,876 against
      - 29,400
      - not run yet
    * - ``dvl_stb``
-     - 104,300 (``dvl_stb_seg`` 33,200, ``dvl_stb_join`` 14,200)
-     - too large to route here at any supported size
+     - 27,000 (``dvl_stb_elem`` 10,500, ``dvl_stb_asm`` 10,400), counted
+       after the store buffer was rebuilt into a burst and an element path
+     - not run yet
 
 Results of the runs so far, each from ``make pnr-unit``:
 

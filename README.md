@@ -98,10 +98,10 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | 0.2 elements per cycle | 0.239 | `make test`, `make perf` |
 | the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.726 on seeds 1 and 2 | `make test`, `make perf` |
 | the same, edge | 0.15 elements per cycle | 0.234 | `make test`, `make perf` |
-| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.906 elements per cycle | `make test`, `make perf` |
+| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.936 elements per cycle | `make test`, `make perf` |
 | the same, edge | none | 0.235 elements per cycle | `make test`, `make perf` |
-| unit-stride store drain, LMUL=8, server | none | 0.986 bytes per cycle, 1.5% of the port | `make test`, `make perf` |
-| the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make test`, `make perf` |
+| unit-stride store drain, LMUL=8, server | none | 10.81 bytes per cycle, 16.9% of the port | `make test`, `make perf` |
+| the same, edge | none | 2.70 bytes per cycle, 16.9% of the port | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
@@ -117,19 +117,19 @@ Rates are counted between the first and the last R beat of a stream of at least 
 
 The worst setup paths of that run are the store element generator's 64-bit address adds (`u_agen.u_st_elem.u_addr.a1_q_reg` to `a2_addr_reg`, +227.6 ps). The worst path starting in the store buffer has +407.5 ps (into the segment field split), the worst starting in the load port's T2 stage (`u_tlb.l2_*`) +861.5 ps, and the worst starting in the park queue +831.4 ps. The run before the store buffer split and the park order table had +225.4 ps, from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesized to 288,312 cells in the OpenROAD flow (`make pnr-netlist`, before the store buffer split), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesized to 288,312 cells in the OpenROAD flow (`make pnr-netlist`, before the store buffer split), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` has 27,012 generic gates at these sizes, of 130,468 in the whole build (`make pnr-sizes`), and has not been laid out yet. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
-A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
+A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time. A contiguous store goes out as one burst per page (per 2 KB with a 64-bit port), so an LMUL=8 unit-stride store of the server build is one 16-beat burst and one write round trip, while element stores still take a round trip per line.
 
 ## Known issues
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. No top-level test has run on the synthesized netlist yet, because its Verilator build does not finish in the time a run here has.
-- Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
+- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal`, `dvl_agen` and `dvl_stb` are not laid out yet. No top-level test has run on the synthesized netlist yet, because its Verilator build does not finish in the time a run here has.
+- Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction. The 2,000-op server runs `random_mix` 21 and `random_faults` 53 take 363,885 and 446,114 cycles.
+- Back-to-back LMUL=8 unit-stride stores of the server build drain at 10.8 bytes a cycle, about 95 cycles a store, against the budget of about 12 bytes a cycle (16 beats and a 60-cycle write response). Where the remaining cycles of each store go has not been traced.
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and lowered the server line-aligned stream from 98.0% to 95.8% of the port (24 more cycles in its window). The cause of the second has not been traced. Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill.
 - `dvl_tlb.v` is 1,116 lines, beyond the house guideline of about 600 lines of logic, and `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
-- The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
 - The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head and the op queue's order. No proof covers agen, tlb, stb or ldal, the op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
 - `make coverage` took 24.5 minutes with eight jobs on an eight-core machine shared with other work, most of it in the instrumented server build, against the aim of about ten.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
