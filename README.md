@@ -99,10 +99,10 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | 0.2 elements per cycle | 0.239 | `make test`, `make perf` |
 | the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.726 on seeds 1 and 2 | `make test`, `make perf` |
 | the same, edge | 0.15 elements per cycle | 0.234 | `make test`, `make perf` |
-| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.906 elements per cycle | `make test`, `make perf` |
+| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.936 elements per cycle | `make test`, `make perf` |
 | the same, edge | none | 0.235 elements per cycle | `make test`, `make perf` |
-| unit-stride store drain, LMUL=8, server | none | 0.986 bytes per cycle, 1.5% of the port | `make test`, `make perf` |
-| the same, edge | none | 0.896 bytes per cycle, 5.6% of the port | `make test`, `make perf` |
+| unit-stride store drain, LMUL=8, server | none | 10.81 bytes per cycle, 16.9% of the port | `make test`, `make perf` |
+| the same, edge | none | 2.70 bytes per cycle, 16.9% of the port | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
@@ -120,7 +120,7 @@ The worst setup paths of that run are the store element generator's 64-bit addre
 
 The whole x_small build synthesizes to 287,797 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
-A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time, so each line of the store drain waits for the B of the line before it: 64.9 cycles a line in the server build and 71.4 in the edge build.
+A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time. A contiguous store goes out as one burst per page (per 2 KB with a 64-bit port), so an LMUL=8 unit-stride store of the server build is one 16-beat burst and one write round trip, while element stores still take a round trip per line.
 
 ## Known issues
 
