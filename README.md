@@ -103,6 +103,9 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | none | 0.235 elements per cycle | `make test`, `make perf` |
 | unit-stride store drain, LMUL=8, server | none | 10.81 bytes per cycle, 16.9% of the port | `make test`, `make perf` |
 | the same, edge | none | 2.70 bytes per cycle, 16.9% of the port | `make test`, `make perf` |
+| unit-stride store drain before the store path revision (one line per write round trip) | none | 0.986 bytes per cycle (server), 0.896 (edge) | `make perf` at the revision's parent |
+| triad, two LMUL=8 unit-stride loads and one LMUL=8 unit-stride store an iteration, server | none | 31.7 bytes per cycle, 97.0 cycles an iteration (2.95 bytes per cycle and 1,040.9 cycles before the revision) | `make test`, `make perf` |
+| the same, edge | none | 7.94 bytes per cycle, 96.7 cycles an iteration (2.67 bytes per cycle and 287.6 cycles before the revision) | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
@@ -110,15 +113,15 @@ The performance rows are measured by `make test`, which fails on a missed target
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 12 of 12: 8 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 12 | `make formal` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
-| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (287,797 cells) | `make pnr-gate-reset` |
+| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (287,797 cells, a netlist from before the store path revision) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40`, on the netlist flattened into its Liberty gate functions (a build of 12 to 14 minutes and a run of 5 seconds) | `make pnr-gate-test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +227.6 ps (591,355 cells, 74,076 um2 without the two RAMs) | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-The worst setup paths of that run are the store element generator's 64-bit address adds (`u_agen.u_st_elem.u_addr.a1_q_reg` to `a2_addr_reg`, +227.6 ps). The worst path starting in the store buffer has +407.5 ps (into the segment field split), the worst starting in the load port's T2 stage (`u_tlb.l2_*`) +861.5 ps, and the worst starting in the park queue +831.4 ps. The run before the store buffer split and the park order table had +225.4 ps, from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
+That run predates the store path revision, the segment and field counters, the TLB split and the held page of the store port, and `make synth` has not been rerun since. Its worst setup paths are the store element generator's 64-bit address adds (`u_agen.u_st_elem.u_addr.a1_q_reg` to `a2_addr_reg`, +227.6 ps). The worst path starting in the store buffer has +407.5 ps (into the segment field split), the worst starting in the load port's T2 stage (`u_tlb.l2_*`) +861.5 ps, and the worst starting in the park queue +831.4 ps. The run before the store buffer split and the park order table had +225.4 ps, from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesizes to 287,797 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` alone has about 104,000 generic gates at these sizes (`make pnr-sizes`), half of the design, and cannot be routed here at any supported size. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesizes to 287,797 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay from a virtual clock whose latency spans the insertion delay of a unit's own clock tree (70 to 230 ps), and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` has 27,012 generic gates at these sizes after the store path revision (`make pnr-sizes`), against about 104,000 before it. The `dvl_axi` figures were taken with port delays from the ideal clock, before the virtual clock. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time. A contiguous store goes out as one burst per page (per 2 KB with a 64-bit port), so an LMUL=8 unit-stride store of the server build is one 16-beat burst and one write round trip, while element stores still take a round trip per line.
 
@@ -126,11 +129,14 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. `dvl_opq`, `dvl_tlb`, `dvl_trk`, `dvl_ldal` and `dvl_agen` are not laid out yet, and `dvl_stb` is too large to lay out here. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
-- Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction; a 2,000-op random run of the server build needs about 430,000 to 590,000 cycles.
+- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
+- Layout of the other units: the first `dvl_opq` run stopped in clock tree synthesis, where hold repair reached its buffer limit (2,863 buffers) on inputs timed against the ideal port clock, which led to the virtual-clock port delays. The second `dvl_opq` run, with them, had not finished detailed routing when this was written. `dvl_tlb` and `dvl_trk` runs were stopped unfinished while the machine ran at a load of about 20 on eight cores, and `dvl_ldal`, `dvl_agen` and `dvl_stb` were not started, so `make pnr` has not passed and release 1.0 is not declared.
+- Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction. The 2,000-op server runs `random_mix` 21 and `random_faults` 53 take 363,885 and 446,114 cycles.
+- Back-to-back LMUL=8 unit-stride stores of the server build drain at 10.8 bytes a cycle, about 95 cycles a store, against the architecture's budget of about 12 bytes a cycle (16 beats and a 60-cycle write response). Where the remaining cycles of each store go has not been traced.
+- No unit divides a flat element index by NF or multiplies by it per element any more, but small remainders of that arithmetic stay: the generators and the op queue scale vstart and evl by NF with a shift-and-add once per op, and the line walker and the segment deinterleave split a step count below 128 by NF with a compare-and-subtract chain (`split_fields`).
+- No test changes a page table under a store in pass 2, so the once-per-page translation of contiguous stores is checked by the TLB checker and `unit_tlb` only. No op is long enough for a 256-beat burst, so the 256-beat limit is exercised only at 2 KB boundaries of the 64-bit-port builds.
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle. The server line-aligned stream went from 98.0% to 95.8% of the port with the same change (24 more cycles in its window), but not through a TLB stall. In both versions the TLB takes every request of the window in the cycle it is offered, and only the order in which the first eight lines leave the park queue after the first walk differs, which completes the first op a cycle earlier. That shift changes the random register placement of the testbench's issue model, which then keeps six LMUL=8 loads in flight instead of seven for about 480 cycles, and the cycles are lost at op starts that wait for dispatch (verification document, Performance). Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill, except on the pass-2 lines of a contiguous store that take the held page of their op.
 - `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
-- The store buffer holds about half the gates of the x_small build (about 104,000 generic gates of 208,000, `make pnr-sizes`), a third of them in the segment field split (`dvl_stb_seg`), and `dvl_stb.v` is still 832 lines after its join and line-buffer parts moved out, a third of them port list and instance connections.
 - The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, the TLB's fences, walk discard and multiple hits, and the store buffer's write order and bytes. No proof covers agen or ldal, or the TLB's translations, permission checks, park queue and attribute table. The store buffer proofs are bounded (depths 14 and 12, short of a second transaction after a full eight-beat line), cover contiguous stores only and do not catch a missing W beat, which stalls its transaction. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, so a change to those stages must update its harness. The op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
 - `make coverage` took 24.5 minutes with eight jobs on an eight-core machine shared with other work, most of it in the instrumented server build, against the aim of about ten.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
