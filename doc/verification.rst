@@ -1074,7 +1074,9 @@ accesses. A point is reached when the counts of all runs add up to at least one.
 
 ``make coverage`` gives these figures over 93 runs of the four builds, with the
 one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 123 cover
-points (the CI run of the final design).
+points (the CI run of the final design). That run predates the split of
+``dvl_tlb`` into its load port, walk and store modules and the held page of
+the store port, and has not been repeated since.
 
 .. list-table::
    :header-rows: 1
@@ -1115,8 +1117,9 @@ No run reaches these points, which are gaps of the tests:
 * in ``dvl_stb``, the completion of a store line that closes with a fault
   fill (six lines), and the fault arms of the first element and address of a
   faulting run in element form that has no valid entry,
-* in ``dvl_tlb``, a Bare-mode load of a non-idempotent region that parks until
-  its op may read device memory (three lines),
+* in the TLB load port (then in ``dvl_tlb``, now in ``dvl_tlb_ld``), a
+  Bare-mode load of a non-idempotent region that parks until its op may read
+  device memory (three lines),
 * in ``dvl_tlb_array``, a superpage fill that moves the superpage victim (one
   line and three branches).
 
@@ -1206,7 +1209,7 @@ the hierarchy kept. The counts run below the flow's cells (207,876 against
      - 11,200
      - not run yet
    * - ``dvl_tlb``
-     - 20,400
+     - 21,100 (20,600 before the held page of the store port)
      - not run yet
    * - ``dvl_trk`` (both RAMs as flops)
      - 20,900
