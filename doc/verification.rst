@@ -1576,9 +1576,11 @@ prints it as a ``COVER`` line, and its edge run (seed 302, 88 stale reads) is
 one of the coverage runs. Of the ``random_xlate`` runs, edge seed 312 gives
 four and x_small seed 314 two.
 
-``make coverage`` gives these figures over 98 runs of the four builds, with the
+``make coverage`` gives these figures over 99 runs of the four builds, with the
 one exclusion of ``dv/coverage/exclusions.txt``, and reaches all 142 cover
-points.
+points. The run was made on the design with the revised store path, the
+segment and field counters, the split TLB and the held page of the store
+port.
 
 .. list-table::
    :header-rows: 1
@@ -1587,40 +1589,41 @@ points.
      - lines reached
      - branches reached
    * - ``dvl_opq``
-     - 247 of 247 (100%)
-     - 144 of 144 (100%)
+     - 218 of 218 (100%)
+     - 130 of 130 (100%)
    * - ``dvl_agen*``
-     - 770 of 770 (100%)
-     - 409 of 409 (100%)
+     - 828 of 828 (100%)
+     - 448 of 448 (100%)
    * - ``dvl_tlb*``
-     - 825 of 828 (99.6%)
-     - 256 of 257 (99.6%)
+     - 848 of 855 (99.2%)
+     - 262 of 265 (98.9%)
    * - ``dvl_trk*``
-     - 335 of 335 (100%)
+     - 336 of 336 (100%)
      - 137 of 137 (100%)
    * - ``dvl_ldal*``
-     - 370 of 370 (100%)
-     - 244 of 244 (100%)
+     - 358 of 358 (100%)
+     - 240 of 240 (100%)
    * - ``dvl_stb*``
-     - 377 of 383 (98.4%)
-     - 217 of 222 (97.7%)
+     - 506 of 509 (99.4%)
+     - 322 of 328 (98.2%)
    * - ``dvl_axi``
-     - 34 of 34 (100%)
      - 31 of 31 (100%)
+     - 30 of 30 (100%)
    * - shared (``dvl_ram_1r1w``, ``dvl_skid``, ``dvl_func.vh``)
-     - 54 of 54 (100%)
-     - 15 of 15 (100%)
+     - 67 of 67 (100%)
+     - 17 of 17 (100%)
    * - total
-     - 3,012 of 3,021 (99.7%)
-     - 1,453 of 1,459 (99.6%)
+     - 3,192 of 3,202 (99.7%)
+     - 1,586 of 1,595 (99.4%)
 
 No run reaches these points, which are gaps of the tests:
 
-* in ``dvl_stb``, the completion of a store line that closes with a fault
-  fill (six lines), and the fault arms of the first element and address of a
-  faulting run in element form that has no valid entry,
-* in ``dvl_tlb``, a Bare-mode load of a non-idempotent region that parks until
-  its op may read device memory (three lines and one branch).
+* in ``dvl_stb``, the fault record of a pass-2 line that faults where pass 1
+  did not, which needs page tables changed without SFENCE.VMA under a store
+  (three lines),
+* in ``dvl_tlb_ld``, a Bare-mode load of a non-idempotent region that parks
+  until its op may read device memory, and a non-canonical address met by a
+  line request rather than a prefetch (seven lines).
 
 A full run of ``make coverage`` from an empty build folder with the default
 ``JOBS`` of 8, on an eight-core machine shared with other work at a load
@@ -1737,7 +1740,7 @@ it) and decide what can be laid out here.
      - 11,000
      - not run yet
    * - ``dvl_tlb``
-     - 20,400
+     - 21,100 (20,600 before the held page of the store port)
      - not run yet
    * - ``dvl_trk`` (both RAMs as flops)
      - 20,900
