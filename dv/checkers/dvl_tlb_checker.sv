@@ -513,6 +513,7 @@ module dvl_tlb_checker #(
   wire bare_mode = (csr_satp_mode == `DVL_SATP_BARE) || (csr_priv == `DVL_PRIV_M);
   bit tk_held;
   bit sp_held;
+  bit sp_reused;
   bit walk_held;
   bit [SEL_W-1:0] load_select;
   bit [SEL_W-1:0] store_select;
@@ -520,6 +521,7 @@ module dvl_tlb_checker #(
   always @(posedge clk) begin
     tk_held <= !rst && tk_valid && !tk_ready_in;
     sp_held <= !rst && sp_valid && !sp_ready_in;
+    if (st_emit && st_pass2) sp_reused <= st_reuse;
     walk_held <= !rst && m_ptw_req_valid && !walk_ready_in;
     load_select <= {read_sp[0+:TLB_SP], read_way[0+:TLB_WAYS]};
     store_select <= {read_sp[TLB_SP+:TLB_SP], read_way[TLB_WAYS+:TLB_WAYS]};
@@ -565,7 +567,9 @@ module dvl_tlb_checker #(
 
   a_store_owned: assert property (store_out |-> store_head_valid);
   a_load_single: assert property (tk_new && tk_fill == `DVL_FILL_LIVE && !bare_mode |-> one_hot(load_select));
-  a_store_single: assert property (sp_new && sp_fill == `DVL_FILL_LIVE && !bare_mode |-> one_hot(store_select));
+  // a contiguous pass-2 line that takes its op's held page has no lookup of its own
+  a_store_single: assert property (sp_new && sp_fill == `DVL_FILL_LIVE && !bare_mode && !sp_reused
+      |-> one_hot(store_select));
   a_pass1_single: assert property (p1_valid && !p1_fault && store_head_line && !bare_mode |-> one_hot(store_select));
   a_walk_after_flush: assert property (m_ptw_req_valid && !walk_held |->
       $countones(resident(m_ptw_req_vpn, csr_asid)) < 2);

@@ -121,7 +121,7 @@ Rates are counted between the first and the last R beat of a stream of at least 
 
 That run predates the store path revision, the segment and field counters, the TLB split and the held page of the store port, and `make synth` has not been rerun since. Its worst setup paths are the store element generator's 64-bit address adds (`u_agen.u_st_elem.u_addr.a1_q_reg` to `a2_addr_reg`, +227.6 ps). The worst path starting in the store buffer has +407.5 ps (into the segment field split), the worst starting in the load port's T2 stage (`u_tlb.l2_*`) +861.5 ps, and the worst starting in the park queue +831.4 ps. The run before the store buffer split and the park order table had +225.4 ps, from the store buffer's transaction line (`u_stb.txn_line_reg`) to the tracker no-merge flags. An earlier run, before the start of a line-straddling store segment was registered, missed by 190.6 ps from `u_stb.gat_vaddr_reg` into the segment field split. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesizes to 287,797 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay from a virtual clock whose latency spans the insertion delay of a unit's own clock tree (70 to 230 ps), and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` has 27,012 generic gates at these sizes after the store path revision (`make pnr-sizes`), against about 104,000 before it. The `dvl_axi` figures were taken with port delays from the ideal clock, before the virtual clock. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesized to 287,797 cells in the OpenROAD flow before the store path revision (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay from a virtual clock whose latency spans the insertion delay of a unit's own clock tree (70 to 230 ps), and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` has 26,864 generic gates at these sizes after the store path revision (`make pnr-sizes`), against about 104,000 before it, and the whole build 130,608 against 208,410. The `dvl_axi` figures were taken with port delays from the ideal clock, before the virtual clock. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time. A contiguous store goes out as one burst per page (per 2 KB with a 64-bit port), so an LMUL=8 unit-stride store of the server build is one 16-beat burst and one write round trip, while element stores still take a round trip per line.
 
