@@ -123,6 +123,19 @@ That run predates the store path revision, the segment and field counters, the T
 
 The whole x_small build synthesized to 287,797 cells in the OpenROAD flow before the store path revision (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay from a virtual clock whose latency spans the insertion delay of a unit's own clock tree (70 to 230 ps), and carry no timing exception. `make pnr-unit PNR_UNIT=axi` from a clean clone took 24 minutes with a peak of 1.7 GB on two threads, and gave the same figures as an earlier run that took 44 minutes on a busier machine. `dvl_stb` has 26,864 generic gates at these sizes after the store path revision (`make pnr-sizes`), against about 104,000 before it, and the whole build 130,608 against 208,410. The `dvl_axi` figures were taken with port delays from the ideal clock, before the virtual clock. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
+Generic gates of each unit with its submodules (`make pnr-sizes`, Yosys generic gates with the hierarchy kept). The area budget is 30,000 for every unit of the x_small build and 60,000 for the server build's store buffer. Both RAMs of `dvl_trk` are counted as flops.
+
+| unit | x_small | edge | server |
+|---|---|---|---|
+| dvl_opq | 11,021 | 22,960 | 46,459 |
+| dvl_agen | 29,852 | 38,004 | 110,511 |
+| dvl_tlb | 21,016 | 47,548 | 130,436 |
+| dvl_trk | 21,015 | 83,817 | 328,087 |
+| dvl_ldal | 19,795 | 25,012 | 33,438 |
+| dvl_stb | 26,864 | 28,387 | 47,644 |
+| dvl_axi | 1,046 | 1,521 | 3,989 |
+| whole top | 130,608 | 247,248 | 700,563 |
+
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time. A contiguous store goes out as one burst per page (per 2 KB with a 64-bit port), so an LMUL=8 unit-stride store of the server build is one 16-beat burst and one write round trip, while element stores still take a round trip per line.
 
 ## Known issues
