@@ -1738,7 +1738,7 @@ it) and decide what can be laid out here.
      - routed, below
    * - ``dvl_opq``
      - 11,000
-     - not run yet
+     - routed, fast-corner hold missed, below
    * - ``dvl_tlb``
      - 21,100 (20,600 before the held page of the store port)
      - not run yet
@@ -1775,6 +1775,19 @@ Results of the runs so far, each from ``make pnr-unit``:
      - +1,533.6, +7.4
      - +1,782.3, +23.4
      - 24 min, 1.7 GB
+   * - ``dvl_opq``
+     - 12,932
+     - 14,695
+     - 0, 0
+     - +689.2, +24.4
+     - +1,040.3, -20.2
+     - 188 min, 4.5 GB
+
+The ``dvl_axi`` run used port delays from the ideal clock. The ``dvl_opq`` run
+used the virtual clock of ``syn/pnr/constraints.sdc``, after a first run with
+the ideal clock stopped in clock tree synthesis at the hold repair's buffer
+limit. Its fast-corner hold miss of 20.2 ps is the second attempt's figure.
+The flow repairs hold at the slow corner only.
 
 The gate-level checks last ran on the design after ``dvl_stb`` was split
 into its join and line units and after the park order table, with

@@ -49,7 +49,7 @@ else:
 stat = reports / "synth_stat.txt"
 if stat.exists():
     text = stat.read_text()
-    cells = re.findall(r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", text, re.M) or re.findall(r"Number of cells:\s+(\d+)", text)
+    cells = re.findall(r"^\s*(\d+)\s+[\d.]+(?:[eE][+-]?\d+)?\s+cells\s*$", text, re.M) or re.findall(r"Number of cells:\s+(\d+)", text)
     area = re.findall(r"Chip area for (?:top )?module.*?:\s+([\d.]+)", text)
     if cells:
         lines.append(f"synthesized cells: {cells[-1]}" + (f", area {float(area[-1]):.1f} um2" if area else ""))

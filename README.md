@@ -112,6 +112,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.7% of lines (3,012 of 3,021), 99.6% of branches (1,453 of 1,459), 142 of 142 cover points | `make coverage` |
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 12 of 12: 8 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 12 | `make formal` |
 | layout of `dvl_axi`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +1,533.6 ps (WC) and +1,782.3 ps (BC), hold +7.4 ps (WC) and +23.4 ps (BC) | `make pnr-unit PNR_UNIT=axi` |
+| layout of `dvl_opq`, x_small build, ASAP7, port delays from the virtual clock | the same | routed, 0 violations, no unrouted net, setup +689.2 ps (WC) and +1,040.3 ps (BC), hold +24.4 ps (WC) and -20.2 ps (BC), a miss after two attempts; 12,932 cells after synthesis, 188 minutes and 4.5 GB on two threads | `make pnr-unit PNR_UNIT=opq` |
 | the other units of the x_small build | the same | not laid out yet | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (287,797 cells, a netlist from before the store path revision) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40`, on the netlist flattened into its Liberty gate functions (a build of 12 to 14 minutes and a run of 5 seconds) | `make pnr-gate-test` |
@@ -143,7 +144,7 @@ A gather reads a whole line for each element that finds no read of its line in f
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
 - The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Routed timing and hold are measured only for `dvl_axi` of the x_small build. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
-- Layout of the other units: the first `dvl_opq` run stopped in clock tree synthesis, where hold repair reached its buffer limit (2,863 buffers) on inputs timed against the ideal port clock, which led to the virtual-clock port delays. The second `dvl_opq` run, with them, had not finished detailed routing when this was written. `dvl_tlb` and `dvl_trk` runs were stopped unfinished while the machine ran at a load of about 20 on eight cores, and `dvl_ldal`, `dvl_agen` and `dvl_stb` were not started, so `make pnr` has not passed and release 1.0 is not declared.
+- Layout: `dvl_opq` misses the hold check at the fast corner after two attempts. The first run stopped in clock tree synthesis, where hold repair reached its buffer limit (2,863 buffers) on inputs timed against the ideal port clock, which led to the virtual-clock port delays. The second run routed with no violation and met setup at both corners and hold at the slow corner, but has -20.2 ps of hold slack at the fast corner; the flow repairs hold at the slow corner only, and the failing path has not been looked at. `dvl_tlb` and `dvl_trk` runs were stopped unfinished while the machine ran at a load of about 20 on eight cores, and `dvl_ldal`, `dvl_agen` and `dvl_stb` were not started, so `make pnr` has not passed and release 1.0 is not declared.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction. The 2,000-op server runs `random_mix` 21 and `random_faults` 53 take 363,885 and 446,114 cycles.
 - Back-to-back LMUL=8 unit-stride stores of the server build drain at 10.8 bytes a cycle, about 95 cycles a store, against the architecture's budget of about 12 bytes a cycle (16 beats and a 60-cycle write response). Where the remaining cycles of each store go has not been traced.
 - No unit divides a flat element index by NF or multiplies by it per element any more, but small remainders of that arithmetic stay: the generators and the op queue scale vstart and evl by NF with a shift-and-add once per op, and the line walker and the segment deinterleave split a step count below 128 by NF with a compare-and-subtract chain (`split_fields`).
