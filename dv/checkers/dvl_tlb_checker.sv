@@ -126,6 +126,8 @@ module dvl_tlb_checker #(
     input [TLB_SP*`DVL_ASID_W-1:0]          sp_asid
 );
 
+  `include "dvl_func.vh"
+
   localparam ENTRIES = TLB_SETS * TLB_WAYS;
   localparam VPN_W = `DVL_VPN_W;
   localparam ASID_W = `DVL_ASID_W;
@@ -541,11 +543,6 @@ module dvl_tlb_checker #(
   store_req_t store_reqs[$];
   bit store_head_valid;
   bit store_head_line;
-
-  function automatic bit age_younger(input bit [AGE_W-1:0] a, input bit [AGE_W-1:0] b);
-    bit [AGE_W-1:0] diff = a - b;
-    return a != b && !diff[AGE_W-1];
-  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
