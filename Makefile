@@ -190,7 +190,7 @@ VVP ?= vvp
 PNR_GATE_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: pnr pnr-units pnr-unit pnr-flow pnr-flow-synth pnr-check pnr-sizes pnr-netlist pnr-gate-reset \
-	pnr-gate-flat pnr-gate-test
+	pnr-gate-flat pnr-gate-test pnr-budgets pnr-measure
 
 pnr:
 	$(MAKE) --no-print-directory pnr-units
@@ -229,6 +229,23 @@ pnr-check:
 		$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl RUN_LOG_NAME_STEM=7_check > $(PNR_WORK)/check.log 2>&1
 	$(PYTHON) syn/pnr/report.py --work $(PNR_WORK) --design dvl_$(PNR_CFG)_$(PNR_UNIT) \
 		--check $(PNR_WORK)/check.txt --out $(PNR_WORK)/report.txt
+
+# port budgets of the unit layouts from the delays of the synthesized units; rewrites
+# syn/pnr/budgets.tcl, which is committed
+pnr-budgets:
+	@for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-measure PNR_UNIT=$$unit || exit 1; \
+	done
+	$(PYTHON) syn/pnr/budgets.py --rtl $(RTL) --measure $(PNR_DIR)/measure_$(PNR_CFG) --config $(PNR_CFG) \
+		--out syn/pnr/budgets.tcl
+
+pnr-measure:
+	$(MAKE) --no-print-directory pnr-flow-synth
+	@mkdir -p $(PNR_DIR)/measure_$(PNR_CFG)
+	LIBS="$(PNR_LIBS)" NET=$(PNR_RESULTS)/1_2_yosys.v TOP=dvl_$(PNR_UNIT) \
+		OUT=$(PNR_DIR)/measure_$(PNR_CFG)/m_$(PNR_UNIT).txt \
+		$(STA) -no_init -exit syn/pnr/measure.tcl > $(PNR_DIR)/measure_$(PNR_CFG)/$(PNR_UNIT).log 2>&1
+	@test -s $(PNR_DIR)/measure_$(PNR_CFG)/m_$(PNR_UNIT).txt || { echo "pnr: no port delays for $(PNR_UNIT)"; exit 1; }
 
 # generic gate counts of every module of the build, to decide what fits a layout here
 pnr-sizes:

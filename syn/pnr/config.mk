@@ -15,6 +15,7 @@ export VERILOG_FILES = $(addprefix $(PNR_RTL)/,$(shell grep -v '^[-+]' $(PNR_RTL
 export VERILOG_INCLUDE_DIRS = $(PNR_RTL)
 export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Za-z0-9_]*\)=\(.*\)$$/\1 \2/p' $(PNR_RTL)/dvl_$(PNR_CFG).f)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraints.sdc
+export PNR_BUDGETS = $(PNR_ROOT)/syn/pnr/budgets.tcl
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
