@@ -1064,8 +1064,9 @@ Ages are AGE_W bits and compared modulo 2^AGE_W. Age a is younger than age b
 when (a - b) mod 2^AGE_W is from 1 to 2^(AGE_W-1) - 1. Ages increase in
 program order and are shared with instructions that are not sent to the
 unit, so they can have gaps. Every age in use (the ages of the ops the unit
-holds, the micro-op presented, and the latest commit and flush ages) lies in
-a window of fewer than 2^(AGE_W-1) consecutive ages. The ages of squashed
+holds, the micro-op presented, and the latest commit age) lies in a window
+of fewer than 2^(AGE_W-1) consecutive ages. A flush age is used only in the
+cycle it is presented, and lies in that window then. The ages of squashed
 ops may be given to new ops from the cycle after the flush.
 
 Commit
@@ -1317,10 +1318,14 @@ effect in the cycle it is accepted.
        ``s_sfence_vaddr``
 
 A fence by address invalidates a superpage translation when the address lies
-anywhere in the superpage. Every walk outstanding when a fence is accepted is
-discarded on return, and the requests waiting on it walk again. As a result,
-every access of an op accepted after the fence uses a translation from a
-walk requested after the fence, or one the fence did not match.
+anywhere in the superpage. Every walk whose slot the unit has taken by the
+cycle a fence is accepted is discarded on return, whether or not the walker
+has taken its request yet, and the requests waiting on it walk again. Such a
+request is presented before the fence, in the cycle after it at the latest,
+or directly behind another such request. Its page may be walked again while
+it is outstanding. As a result, every access of an op accepted after the
+fence uses a translation from a walk requested after the fence, or one the
+fence did not match.
 
 A superpage that is not uniform over the attribute regions is kept as 4 KB
 translations of the pages accessed. These are invalidated by every fence with
@@ -1350,7 +1355,7 @@ Attributes are looked up when a translation is filled and kept with it, and
 Bare and M-mode addresses are checked directly. A write to any register
 flushes the TLB, so ops accepted after the write see the new attributes. Ops
 outstanding during a write may see the old or the new attributes for each
-page, so software changes the table while ``idle`` is high.
+access, so software changes the table while ``idle`` is high.
 
 Register map
 ~~~~~~~~~~~~
@@ -1489,14 +1494,15 @@ The elements of a strided, indexed or segment store are taken in element
 order. A transaction starts at the next active element (segment) and takes
 the line, or the two lines of a straddling segment, that hold it. Each
 following active element (segment) joins the transaction when all its bytes
-fall in those lines and none of them is already in the transaction.
-Otherwise it starts the next transaction. Masked-off elements do not end a
-transaction. A segment that straddles a page puts its bytes on the first
-page in one transaction and starts the next transaction with its bytes on
-the second page. An indexed store with repeated addresses (ordered or
-unordered) therefore writes every element, in element order, and the last
-one wins. A non-idempotent element is always a transaction of its own, also
-in a contiguous store.
+fall in those lines and none of them is already in the transaction. Otherwise
+it starts the next transaction. Masked-off elements do not end a transaction.
+A segment that straddles a page puts its bytes on the first page into the
+open transaction when they fall in its lines and none of them is already in
+it, and otherwise starts the next transaction with them. Its bytes on the
+second page always start the next transaction. An indexed store with repeated
+addresses (ordered or unordered) therefore writes every element, in element
+order, and the last one wins. A non-idempotent element is always a
+transaction of its own, also in a contiguous store.
 
 One write transaction is outstanding at a time. The AW of the next
 transaction is issued only after the B of the previous one has been taken
@@ -1541,9 +1547,8 @@ elements:
 * Idempotent elements of the same op may still be read early, as a line,
   but never a line that holds a non-idempotent element.
 
-Two elements of one indexed op that name the same address are read twice.
-Each is written with the data of its own read only if they fall in
-different line requests of the op, as listed under `Known limits`_.
+Two elements of one indexed op that name the same address are read twice,
+and each is written with the data of its own read.
 
 Ordering
 --------
@@ -1594,8 +1599,8 @@ resource. Where it says "free", the testbench accepts either order.
    * - SFENCE.VMA and a walk of a matching page
      - the walk's result is discarded and the page walked again
    * - attribute table write and outstanding ops
-     - old or new attributes per page, and ops accepted after the write see
-       the new ones
+     - old or new attributes for each access, and ops accepted after the
+       write see the new ones
    * - completion and flush in one cycle
      - the completion of a squashed op may be taken and is discarded
 
@@ -1623,14 +1628,14 @@ does not change the outcome in the table.
 Reset
 -----
 
-``rst`` is synchronous and active high and may last any number of cycles
-from one. Because it acts at the clock edge, the outputs in the cycle before
-the first edge that samples it high are those the unit had before. From the
-cycle after that edge until the edge that samples it low, every ready output
-is low (including ``s_apb_pready``), every valid output is low, and inputs
-are ignored. Reset
-clears every queue, tracker, buffer, walk slot and TLB entry, and the
-attribute table.
+``rst`` is synchronous and active high and may last any number of cycles from
+one. Because it acts at the clock edge, the outputs in the cycle before the
+first edge that samples it high are those the unit had before, except that
+``s_uop_ready``, ``s_sfence_ready`` and ``s_apb_pready`` are low in every
+cycle in which ``rst`` is high. From the cycle after that edge until the edge
+that samples it low, every ready output is low, every valid output is low,
+and inputs are ignored. Reset clears every queue, tracker, buffer, walk slot
+and TLB entry, and the attribute table.
 
 There is one clock domain and one reset. The walker, the lanes and the memory
 are reset with the unit, so any walk, lane read or AXI transaction
@@ -1638,8 +1643,10 @@ outstanding at reset is abandoned by both sides and no response to it
 arrives afterwards. A walk response for a slot with no request outstanding
 is ignored (and flagged by an assertion in simulation).
 
-In the first cycle after ``rst`` is released, ``s_uop_ready`` and
-``s_sfence_ready`` are high and an APB transfer completes without wait states.
+In the first cycle in which ``rst`` is low, before an edge has sampled it,
+``s_uop_ready`` and ``s_sfence_ready`` are high and an APB transfer completes
+without wait states, so a micro-op, fence or APB transfer presented then is
+taken. Every other ready and valid output stays low in that cycle.
 
 Performance
 -----------
