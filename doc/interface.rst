@@ -1684,11 +1684,24 @@ Known limits
 Store faults from AXI errors are precise to the transaction. The reported
 vstart is the first active element of the failing transaction, the elements
 of that transaction may or may not have been written, and no later
-transaction is issued. A burst of a unit-stride, whole-register or mask store
-can cover up to 4 KB, so up to 4 KB of the store's bytes at or above vstart
-may have changed when it traps, and the resume writes them again. A
-transaction of another store is one line (or two for a segment that
-straddles a line boundary).
+transaction is issued. The largest transaction of each class of store is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - largest transaction
+   * - unit-stride, whole-register, mask
+     - a 4 KB page (2 KB on a 64-bit port, cut at 256 beats)
+   * - strided, indexed, segment
+     - one line, or two lines for a segment that straddles a line boundary
+   * - non-idempotent
+     - one element
+
+So up to 4 KB of a contiguous store's bytes at or above vstart may have
+changed when it traps, and the resume writes them again. Only a
+non-idempotent store meets the rule that an AXI error on element k leaves
+every element above k unwritten.
 
 A store segment that straddles a 4 KB page is written as two transactions.
 An AXI error on the second part is reported with vstart at that segment after
