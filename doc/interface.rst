@@ -1692,13 +1692,15 @@ transaction is issued. The largest transaction of each class of store is:
    * - store
      - largest transaction
    * - unit-stride, whole-register, mask
-     - a 4 KB page (2 KB on a 64-bit port, cut at 256 beats)
+     - the op's bytes in one 4 KB page, at most 256 beats (at most eight
+       registers, so 1 KB in the server build and 256 bytes in the edge
+       build)
    * - strided, indexed, segment
      - one line, or two lines for a segment that straddles a line boundary
    * - non-idempotent
      - one element
 
-So up to 4 KB of a contiguous store's bytes at or above vstart may have
+So up to a whole contiguous store's bytes at or above vstart may have
 changed when it traps, and the resume writes them again. Only a
 non-idempotent store meets the rule that an AXI error on element k leaves
 every element above k unwritten.
