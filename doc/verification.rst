@@ -621,6 +621,22 @@ reported but do not fail the target.
        reached by vstart or a mask) lies outside the range. Each must trap
        (or trim) at the planned element, and a load of an address that only
        Sv48 takes as canonical must complete
+   * - ``load_ahead``
+     - 30 rounds of a ``vse64.v`` at LMUL=8 and vl = VLMAX, held uncommitted
+       for 700 cycles, and a ``vle64.v`` of the same size accepted in the
+       next cycle, each at a random place aligned to its size in a 1 GB
+       page and at least 4 KB apart, with no backpressure. The unit is
+       drained between rounds. Each load must complete before the store's
+       commit is presented. ``load_ahead_4k`` puts the store and the load on
+       4 KB pages of their own, and ``load_ahead_mix`` takes stores and
+       loads of 1, 2 and 16 lines (cut to LMUL=8), masks half of the stores
+       and alternates the two mappings
+   * - ``load_overlap``
+     - the rounds of ``load_ahead_mix`` with unmasked stores on the 1 GB
+       page and the load sharing one line with the store, whose bytes all
+       differ from the memory they replace. Each load must complete after
+       the store's commit and its last W beat, and the model's check of the
+       load's bytes then requires the store's data
    * - ``cases``
      - the bare-metal programs run on QEMU (see `Reference programs`_), one
        op at a time from the memory and registers QEMU started with; seeds 3
@@ -634,7 +650,8 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches, and ``x_small`` (the smallest TLB and a store queue of
 two) also runs ``random_xlate``, ``stale_xlate``, ``sq_recycle``,
-``ni_bare`` and ``noncanonical``. ``store_repage`` holds three stores at
+``ni_bare``, ``noncanonical``, ``load_ahead``, ``load_ahead_4k``,
+``load_ahead_mix`` and ``load_overlap``. ``store_repage`` holds three stores at
 once and fails at the start in a build with fewer store entries, so it
 does not run in ``x_small``. The
 builds with a 64-bit port (``x_small`` and ``x_narrow``, where a block of 256
@@ -710,6 +727,10 @@ shipped builds, each against the reference model.
        unit-stride stores with sparse masks, every EEW, misaligned bases and
        vstart > 0
      - ``burst_load`` and ``masked_sparse``
+   * - a load that completes ahead of an older uncommitted store whose
+       bytes it does not touch, and one that shares a line with the store
+     - ``load_ahead``, ``load_ahead_4k``, ``load_ahead_mix`` and
+       ``load_overlap``
 
 ``seg_fault``, ``seg_straddle``, ``whole_mask_fault`` and ``ff_resume`` compare
 every result with the model but do not check that the fault they place is

@@ -272,6 +272,13 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_noncanonical t = new();
       test = t;
     end
+    "load_ahead", "load_ahead_4k", "load_ahead_mix", "load_overlap": begin
+      dvl_test_load_ahead t = new();
+      t.small_pages = name == "load_ahead_4k";
+      t.mixed = name == "load_ahead_mix" || name == "load_overlap";
+      t.overlap = name == "load_overlap";
+      test = t;
+    end
     "perf_triad": begin
       dvl_test_perf_triad t = new();
       test = t;
