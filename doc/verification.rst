@@ -932,7 +932,10 @@ a one-element load, and counting starts once that load has drained.
      - none
    * - ``perf_triad``
      - 64 iterations of two ``vle64.v`` and one ``vse64.v``, each at LMUL=8
-       and vl = VLMAX, over three arrays of consecutive lines in a 1 GB page
+       and vl = VLMAX, over three arrays of consecutive lines in a 1 GB page.
+       The arrays follow one another with 64 KB between them, or with
+       ``+PLACEMENT=random`` lie at three distinct 64 KB-aligned places in
+       the page drawn from the seed (figure ``triad_random``)
      - none
 
 The gather tests also check that exactly four lane bytes were written per
@@ -940,7 +943,8 @@ element, and the missing-element test that at least one walk was made per
 element placed to miss.
 
 Every test runs on seed 1 in both shipped builds. ``perf_gather_miss`` also
-runs on seed 2 in the server build.
+runs on seed 2 in the server build, and ``perf_triad`` runs with random
+placement on seeds 2 to 7 in both shipped builds.
 
 The issue model places each destination group at a random register base, so
 the number of LMUL=8 loads that fit in flight (six or seven in the server

@@ -398,14 +398,43 @@ class dvl_test_drain_decerr extends dvl_test_base;
   endfunction
 endclass
 
-// two lmul = 8 unit-stride loads and one lmul = 8 unit-stride store an iteration over three arrays
+// two lmul = 8 unit-stride loads and one lmul = 8 unit-stride store an iteration over three arrays,
+// placed one after another or, with +PLACEMENT=random, at 64 KB-aligned places in the 1 GB page drawn
+// from the seed
 class dvl_test_perf_triad extends dvl_test_perf;
+  localparam int BLOCK = 1 << 16;
+  localparam int BLOCKS = (1 << 30) / BLOCK;
+
+  // the places come from a generator of their own, seeded through a multiplying mix, because the
+  // xorshift outputs are linear in the seed bits and neighbouring seeds drew related places
+  function void random_arrays(dvl_env env, u64_t va, int array_bytes, ref u64_t array[3]);
+    dvl_rng places;
+    u64_t mixed;
+    int span;
+    int start[3];
+    bit clash;
+    mixed = env.seed;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    places = new(mixed ^ (mixed >> 31));
+    span = (array_bytes + BLOCK - 1) / BLOCK;
+    for (int n = 0; n < 3; n++) begin
+      do begin
+        start[n] = places.range(0, BLOCKS - span);
+        clash = 0;
+        for (int m = 0; m < n; m++) if (start[n] < start[m] + span && start[m] < start[n] + span) clash = 1;
+      end while (clash);
+      array[n] = va + u64_t'(start[n]) * u64_t'(BLOCK);
+    end
+  endfunction
+
   virtual function void configure(dvl_env env);
     dvl_uop op;
     dvl_uop warm;
     int op_bytes;
     u64_t va;
     u64_t array[3];
+    string placement;
     op_count = 64;
     apply_plusargs();
     quiet_memory(env);
@@ -416,7 +445,16 @@ class dvl_test_perf_triad extends dvl_test_perf;
     va = 64'h0000_0010_4000_0000;
     start_paging(env, 4'd8, 64'h0010_0000);
     pt.map(va, 64'h4000_0000, 2, FLAGS_RW);
-    foreach (array[n]) array[n] = va + u64_t'(n) * (u64_t'(op_count * op_bytes) + 64'h1_0000);
+    if (!$value$plusargs("PLACEMENT=%s", placement)) placement = "fixed";
+    if (placement == "random") begin
+      metric_name = "triad_random";
+      random_arrays(env, va, op_count * op_bytes, array);
+    end else begin
+      if (placement != "fixed") env.fail($sformatf("perf_triad: unknown placement %s", placement));
+      foreach (array[n]) array[n] = va + u64_t'(n) * (u64_t'(op_count * op_bytes) + 64'h1_0000);
+    end
+    $display("perf_triad: %s placement, arrays at %h, %h and %h, %0d bytes each", placement, array[0], array[1],
+             array[2], op_count * op_bytes);
 
     warm = unit_op(0, 64, 64, 0, 0, 0, va);
     warm.vl = 1;
