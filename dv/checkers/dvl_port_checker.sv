@@ -52,12 +52,10 @@ module dvl_port_checker #(
     input              m_lrda_ready,
     input [PREG_W-1:0] m_lrda_preg,
     input [ROW_W-1:0]  m_lrda_row,
-    input              m_lrda_rvalid,
     input              m_lrdd_valid,
     input              m_lrdd_ready,
     input [PREG_W-1:0] m_lrdd_preg,
     input [ROW_W-1:0]  m_lrdd_row,
-    input              m_lrdd_rvalid,
 
     input [NLANES-1:0]        m_lwr_valid,
     input                     m_lwr_ready,
@@ -137,10 +135,10 @@ module dvl_port_checker #(
         $error("a valid is high during reset: cpl %0d lrda %0d lrdd %0d lwr %h ptw %0d ar %0d aw %0d w %0d",
                m_cpl_valid, m_lrda_valid, m_lrdd_valid, m_lwr_valid, m_ptw_req_valid, m_axi_arvalid,
                m_axi_awvalid, m_axi_wvalid);
-      if (s_uop_valid || s_sfence_valid || m_lrda_rvalid || m_lrdd_rvalid || m_ptw_rsp_valid ||
-          m_axi_rvalid || m_axi_bvalid || m_lwr_ready || m_lrda_ready || m_lrdd_ready ||
-          m_ptw_req_ready || m_axi_arready || m_axi_awready || m_axi_wready || m_cpl_ready)
-        $error("a neighbour handshake is active during reset");
+      // AXI4 asks the memory to hold its valids low in reset, and the unit ignores every other input,
+      // so the neighbours' readies and their other valids may take any value
+      if (m_axi_rvalid || m_axi_bvalid)
+        $error("the memory drives a valid during reset: rvalid %0d bvalid %0d", m_axi_rvalid, m_axi_bvalid);
     end
   end
 

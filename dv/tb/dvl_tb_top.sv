@@ -242,6 +242,20 @@ module dvl_tb_top
     end
   end
 
+  // reset cycles with every neighbour ready high and every valid low, counted per reset
+  int ready_run = 0;
+  always @(posedge clk) begin
+    if (rst && env != null) begin
+      if (m_axi_arready && m_axi_awready && m_axi_wready && m_lrda_ready && m_lrdd_ready && m_lwr_ready &&
+          m_ptw_req_ready && m_cpl_ready && !s_uop_valid && !s_sfence_valid && !s_commit_valid && !s_flush_valid &&
+          !m_lrda_rvalid && !m_lrdd_rvalid && !m_ptw_rsp_valid && !m_axi_rvalid && !m_axi_bvalid)
+        ready_run <= ready_run + 1;
+    end else begin
+      if (ready_run >= 2 && env != null) env.ready_resets++;
+      ready_run <= 0;
+    end
+  end
+
   function automatic void finish_test();
     int errors;
     errors = env.total_errors();
@@ -387,7 +401,11 @@ module dvl_tb_top
     @(posedge clk);
     env.last_progress = longint'(cycle);
 
-    if (env.knobs.reset_mid) reset_in_traffic();
+    if (env.knobs.reset_mid)
+      for (int n = 0; n < env.knobs.reset_count; n++) begin
+        if (n > 0) env.knobs.reset_min_cycle = longint'(cycle) + env.knobs.reset_min_cycle;
+        reset_in_traffic();
+      end
     run_until_done();
 
     repeat (20) @(posedge clk);

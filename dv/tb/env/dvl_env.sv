@@ -87,6 +87,10 @@ class dvl_knobs;
   bit reset_mid_burst = 0;
   longint reset_min_cycle = 200;
   int reset_cycles = 4;
+  // mid-run resets, each waiting reset_min_cycle cycles after the one before
+  int reset_count = 1;
+  // every neighbour ready is driven high while reset is asserted, which the unit must ignore
+  bit ready_in_reset = 0;
 
   // read stall of one line, released a while after a write to that line completes
   bit stall_line_en = 0;
@@ -541,6 +545,8 @@ class dvl_env;
   int writes_served;
   int lane_writes;
   bit issue_hold;
+  // resets in which every neighbour ready was high for two cycles or more with every valid low
+  int ready_resets;
   bit first_cycle_offer;
   // ops marked hold_commit stay uncommitted while this is set
   bit commit_hold;

@@ -57,6 +57,7 @@ module dvl_tb_axi_mem
   reg awready_r;
   reg wready_r;
   reg bvalid_r;
+  reg reset_ready_r = 1'b0;
 
   dvl_rd_burst reads[$];
   dvl_rd_burst current;
@@ -80,10 +81,10 @@ module dvl_tb_axi_mem
   longint beats_claimed;
   longint beats_taken;
 
-  assign m_axi_arready = arready_r && !rst;
+  assign m_axi_arready = rst ? reset_ready_r : arready_r;
   assign m_axi_rvalid = rvalid_r && !rst;
-  assign m_axi_awready = awready_r && !rst;
-  assign m_axi_wready = wready_r && !rst;
+  assign m_axi_awready = rst ? reset_ready_r : awready_r;
+  assign m_axi_wready = rst ? reset_ready_r : wready_r;
   assign m_axi_bvalid = bvalid_r && !rst;
 
   function automatic void reset_state();
@@ -497,6 +498,7 @@ module dvl_tb_axi_mem
       awready_r <= awready_q;
       wready_r <= wready_q;
       bvalid_r <= bvalid_q;
+      reset_ready_r <= env.knobs.ready_in_reset;
     end
   end
 

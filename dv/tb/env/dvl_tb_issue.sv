@@ -128,11 +128,12 @@ module dvl_tb_issue
   reg sfence_r;
   reg apb_sel_r;
   reg apb_enable_r;
+  reg reset_ready_r = 1'b0;
 
   assign s_uop_valid = uop_valid_r && !rst;
   assign s_commit_valid = commit_r && !rst;
   assign s_flush_valid = flush_r && !rst;
-  assign m_cpl_ready = cpl_ready_r && !rst;
+  assign m_cpl_ready = rst ? reset_ready_r : cpl_ready_r;
   assign s_sfence_valid = sfence_r && !rst;
   assign s_apb_psel = apb_sel_r && !rst;
   assign s_apb_penable = apb_enable_r && !rst;
@@ -860,6 +861,7 @@ module dvl_tb_issue
       sfence_r <= sfence_q;
       apb_sel_r <= apb_sel_q;
       apb_enable_r <= apb_enable_q;
+      reset_ready_r <= env.knobs.ready_in_reset;
     end
   end
 

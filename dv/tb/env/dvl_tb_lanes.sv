@@ -53,12 +53,13 @@ module dvl_tb_lanes
   reg d_ready_r;
   reg d_rvalid_r;
   reg lwr_ready_r;
+  reg reset_ready_r = 1'b0;
 
-  assign m_lrda_ready = a_ready_r && !rst;
+  assign m_lrda_ready = rst ? reset_ready_r : a_ready_r;
   assign m_lrda_rvalid = a_rvalid_r && !rst;
-  assign m_lrdd_ready = d_ready_r && !rst;
+  assign m_lrdd_ready = rst ? reset_ready_r : d_ready_r;
   assign m_lrdd_rvalid = d_rvalid_r && !rst;
-  assign m_lwr_ready = lwr_ready_r && !rst;
+  assign m_lwr_ready = rst ? reset_ready_r : lwr_ready_r;
 
   function automatic bit [64*NLANES-1:0] read_row(int preg, int row);
     bit [64*NLANES-1:0] data;
@@ -167,6 +168,7 @@ module dvl_tb_lanes
       d_ready_r <= d_ready_q;
       d_rvalid_r <= d_rvalid_q;
       lwr_ready_r <= lwr_ready_q;
+      reset_ready_r <= env.knobs.ready_in_reset;
     end
   end
 

@@ -26,6 +26,7 @@ module dvl_tb_ptw
   bit rsp_valid_q;
   reg ready_r;
   reg rsp_valid_r;
+  reg reset_ready_r = 1'b0;
 
   int walk_id[$];
   u64_t walk_vpn[$];
@@ -34,7 +35,7 @@ module dvl_tb_ptw
   u64_t walk_stale_pte[$];
   int walk_stale_level[$];
 
-  assign m_ptw_req_ready = ready_r && !rst;
+  assign m_ptw_req_ready = rst ? reset_ready_r : ready_r;
   assign m_ptw_rsp_valid = rsp_valid_r && !rst;
 
   function automatic void reset_state();
@@ -216,6 +217,7 @@ module dvl_tb_ptw
       end
       ready_r <= ready_q;
       rsp_valid_r <= rsp_valid_q;
+      reset_ready_r <= env.knobs.ready_in_reset;
     end
   end
 

@@ -33,8 +33,9 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_store_nomerge t = new();
       test = t;
     end
-    "reset_mid": begin
+    "reset_mid", "reset_ready": begin
       dvl_test_reset_mid t = new();
+      t.ready_in_reset = name == "reset_ready";
       test = t;
     end
     "us_flush": begin

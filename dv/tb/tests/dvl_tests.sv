@@ -409,8 +409,11 @@ class dvl_test_store_nomerge extends dvl_test_base;
   endfunction
 endclass
 
-// reset with walks outstanding, then a new program whose first op is offered in the first cycle
+// reset with walks outstanding, then a new program whose first op is offered in the first cycle;
+// with ready_in_reset three such resets, each with every neighbour ready high while it is held
 class dvl_test_reset_mid extends dvl_test_base;
+  bit ready_in_reset;
+
   virtual function void configure(dvl_env env);
     apply_plusargs();
     use_paged(env, 4'd8, 64'h0000_0012_3400_0000, 64);
@@ -419,6 +422,11 @@ class dvl_test_reset_mid extends dvl_test_base;
     env.knobs.ptw_lat_max = 120;
     env.knobs.reset_mid = 1;
     env.knobs.reset_min_cycle = 150;
+    if (ready_in_reset) begin
+      env.knobs.ready_in_reset = 1;
+      env.knobs.reset_count = 3;
+      env.knobs.reset_cycles = 6;
+    end
     repeat (op_count) env.add(random_unit(env, env.rng.chance(50), 1));
   endfunction
 
@@ -427,8 +435,14 @@ class dvl_test_reset_mid extends dvl_test_base;
   endfunction
 
   virtual function void final_check(dvl_env env);
-    if (env.resets != 1) env.fail("reset_mid: the reset with walks outstanding never happened");
-    if (!env.first_cycle_offer) env.fail("reset_mid: no op was offered in the first cycle after reset");
+    if (env.resets != env.knobs.reset_count)
+      env.fail($sformatf("%s: %0d resets with walks outstanding, %0d planned", name, env.resets,
+                         env.knobs.reset_count));
+    if (!env.first_cycle_offer) env.fail($sformatf("%s: no op was offered in the first cycle after reset", name));
+    if (ready_in_reset && env.ready_resets != env.knobs.reset_count + 1)
+      env.fail($sformatf("%s: %0d of %0d resets held every ready high and every valid low for two cycles or more",
+                         name, env.ready_resets, env.knobs.reset_count + 1));
+    $display("%s: %0d resets, %0d with every ready high in reset", name, env.resets, env.ready_resets);
   endfunction
 endclass
 
