@@ -1,4 +1,5 @@
 module dvl_port_checker #(
+    parameter VLEN = 1024,
     parameter NLANES = 8,
     parameter AXI_DATA_W = 512,
     parameter PA_W = 48,
@@ -23,10 +24,14 @@ module dvl_port_checker #(
     input [2:0]        s_uop_nf,
     input [2:0]        s_uop_width,
     input              s_uop_vm,
+    input [2:0]        s_uop_vsew,
+    input [2:0]        s_uop_vlmul,
     input [VL_W-1:0]   s_uop_vl,
     input [VL_W-1:0]   s_uop_vstart,
     input [63:0]       s_uop_rs1,
     input [PREG_W-1:0] s_uop_vd,
+    input [PREG_W-1:0] s_uop_vs2,
+    input [PREG_W-1:0] s_uop_v0,
 
     input             m_cpl_valid,
     input             m_cpl_ready,
@@ -297,9 +302,98 @@ module dvl_port_checker #(
     end
   end
 
+  // source rows of the ops in flight
+  localparam ROWS = VLEN / (64 * NLANES);
+
+  typedef struct packed {
+    bit [AGE_W-1:0] age;
+    bit squashed;
+    int index_base;
+    int index_regs;
+    int mask_reg;
+    int data_base;
+    int data_regs;
+  } sources_t;
+
+  sources_t sources[$];
+
+  function automatic int group_regs(input int emul8);
+    return emul8 < 8 ? 1 : emul8 / 8;
+  endfunction
+
+  function automatic sources_t decode_sources();
+    sources_t entry;
+    int lmul8;
+    int sew;
+    int eew;
+    bit indexed;
+    bit whole;
+    bit mask_op;
+    lmul8 = s_uop_vlmul[2] ? 8 >> (8 - int'(s_uop_vlmul)) : 8 << s_uop_vlmul;
+    sew = 8 << s_uop_vsew;
+    eew = s_uop_width == 3'b000 ? 8 : s_uop_width == 3'b101 ? 16 : s_uop_width == 3'b110 ? 32 : 64;
+    indexed = s_uop_mop[0];
+    whole = s_uop_mop == 2'b00 && s_uop_umop == 5'b01000;
+    mask_op = s_uop_mop == 2'b00 && s_uop_umop == 5'b01011;
+    entry.age = s_uop_age;
+    entry.squashed = 1'b0;
+    entry.index_base = int'(s_uop_vs2);
+    entry.index_regs = indexed ? group_regs(lmul8 * eew / sew) : 0;
+    entry.mask_reg = !s_uop_vm && !whole && !mask_op ? int'(s_uop_v0) : -1;
+    entry.data_base = int'(s_uop_vd);
+    if (!s_uop_store) entry.data_regs = 0;
+    else if (whole) entry.data_regs = int'(s_uop_nf) + 1;
+    else if (mask_op) entry.data_regs = 1;
+    else entry.data_regs = (int'(s_uop_nf) + 1) * group_regs(indexed ? lmul8 : lmul8 * eew / sew);
+    return entry;
+  endfunction
+
+  // port a reads index and mask rows, port d store data rows
+  function automatic bit source_row(input bit port_d, input [PREG_W-1:0] preg, input [ROW_W-1:0] row);
+    int index;
+    index = int'(preg);
+    if (int'(row) >= ROWS) return 0;
+    foreach (sources[n]) begin
+      if (port_d && index >= sources[n].data_base && index < sources[n].data_base + sources[n].data_regs) return 1;
+      if (!port_d && index >= sources[n].index_base && index < sources[n].index_base + sources[n].index_regs)
+        return 1;
+      if (!port_d && index == sources[n].mask_reg) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A request in the cycle of its op's completion or squash still reads held registers. After a
+  // flush the rows of the squashed ops stay readable until the unit next goes idle, because their
+  // reads may drain after the flush.
+  always @(posedge clk) begin
+    if (rst) sources.delete();
+    else begin
+      if (s_uop_valid && s_uop_ready) sources.push_back(decode_sources());
+
+      if (m_lrda_valid && !source_row(1'b0, m_lrda_preg, m_lrda_row))
+        $error("port A reads register %0d row %0d, which is no index or mask row of an op in flight",
+               m_lrda_preg, m_lrda_row);
+      if (m_lrdd_valid && !source_row(1'b1, m_lrdd_preg, m_lrdd_row))
+        $error("port D reads register %0d row %0d, which is no store data row of an op in flight",
+               m_lrdd_preg, m_lrdd_row);
+
+      if (m_cpl_valid && m_cpl_ready && !(s_flush_valid && flush_squashes(m_cpl_age, s_flush_age)))
+        foreach (sources[n])
+          if (!sources[n].squashed && sources[n].age == m_cpl_age) begin
+            sources.delete(n);
+            break;
+          end
+      if (idle)
+        for (int n = sources.size() - 1; n >= 0; n--) if (sources[n].squashed) sources.delete(n);
+      if (s_flush_valid)
+        foreach (sources[n]) if (flush_squashes(sources[n].age, s_flush_age)) sources[n].squashed = 1'b1;
+    end
+  end
+
 endmodule
 
 bind dvl_top dvl_port_checker #(
+    .VLEN(VLEN),
     .NLANES(NLANES),
     .AXI_DATA_W(AXI_DATA_W),
     .PA_W(PA_W),

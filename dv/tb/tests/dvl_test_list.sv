@@ -273,6 +273,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_noncanonical t = new();
       test = t;
     end
+    "scatter_error": begin
+      dvl_test_scatter_error t = new();
+      test = t;
+    end
     "perf_triad": begin
       dvl_test_perf_triad t = new();
       test = t;

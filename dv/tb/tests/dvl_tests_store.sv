@@ -1010,3 +1010,71 @@ class dvl_test_burst_load extends dvl_test_store_base;
     if (met * 2 < store_base.size()) env.fail("burst_load: fewer than half of the loads met their store in flight");
   endfunction
 endclass
+
+// ordered scatters of lmul 8 whose write meets slverr between a quarter and half of the way in, each
+// followed by two short loads and a scatter that runs clean, at a fixed memory latency
+class dvl_test_scatter_error extends dvl_test_store_base;
+  int rounds = 2;
+
+  // vl 512 cut to vlmax, and with fail set an element k from a quarter to half of vl alone on its line
+  // among the elements up to k
+  function dvl_op_item scatter(dvl_env env, u64_t window, bit fail, output int k, output u64_t hit);
+    dvl_op_item item;
+    dvl_uop op;
+    u64_t indices[$];
+    u64_t line;
+    op = indexed_op(1, 1, 16, 16, 512, window);
+    op.vlmul = 3'd3;
+    op = fit(env, op);
+    for (int n = 0; n < op.vl; n++) indices.push_back(u64_t'(2 * env.rng.range(0, 32767)));
+    k = -1;
+    hit = 0;
+    if (fail) begin
+      k = env.rng.range(op.vl / 4, op.vl / 2);
+      line = indices[k] >> 6;
+      for (int n = 0; n < k; n++)
+        while ((indices[n] >> 6) == line) indices[n] = u64_t'(2 * env.rng.range(0, 32767));
+      hit = window + indices[k];
+    end
+    item = item_of(op);
+    index_data(env, item, 16, indices);
+    store_data(env, item);
+    return item;
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    u64_t window;
+    u64_t clean;
+    u64_t hit;
+    u64_t beat_pa;
+    int k;
+    start(env);
+    no_backpressure(env);
+    env.knobs.fixed_latency = 20;
+    for (int round = 0; round < rounds; round++) begin
+      window = new_window();
+      clean = new_window();
+      map_range(env, window, window + 64'hffff);
+      map_range(env, clean, clean + 64'hffff);
+      item = scatter(env, window, 1, k, hit);
+      set_error(env, hit, 1, beat_pa);
+      env.add(item);
+      plan_fault(item.op, k);
+      env.add(item_of(unit_op(0, 8, 8, 0, env.rng.range(8, 16), 0, clean + u64_t'(env.rng.range(0, 255)))));
+      env.add(item_of(unit_op(0, 32, 32, 0, env.rng.range(2, 4), 0, clean + u64_t'(4 * env.rng.range(64, 127)))));
+      env.add(scatter(env, clean, 0, k, hit));
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    check_exact(env);
+    foreach (env.sb.faulted[f])
+      if (env.sb.faulted[f].expected.cause != 5'd7)
+        env.fail($sformatf("scatter_error: the model traps with cause %0d, 7 planned: %s",
+                           env.sb.faulted[f].expected.cause, env.sb.faulted[f].op.sprint()));
+    if (env.b_slverr != rounds)
+      env.fail($sformatf("scatter_error: %0d slverr responses for %0d rounds, one each expected", env.b_slverr,
+                         rounds));
+  endfunction
+endclass
