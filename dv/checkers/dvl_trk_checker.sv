@@ -310,6 +310,7 @@ module dvl_trk_checker #(
 
   logic [HEAD_PL_W-1:0] pl_shadow[NRP];
   logic [AXI_DATA_W-1:0] data_shadow[NRP*BEATS];
+  logic [NRP*BEATS-1:0] word_written;
   logic [BEATS-1:0] head_done;
   int unsigned stall;
 
@@ -334,6 +335,12 @@ module dvl_trk_checker #(
                                slot_pl_map, slot_pl_count, slot_pl_vline};
     end
     if (beat_valid) data_shadow[word_of(beat_buf, beat_index)] <= beat_data;
+    if (rst) word_written <= '0;
+    else begin
+      if (fill_valid && fill_alloc)
+        for (int b = 0; b < BEATS; b++) word_written[word_of(fill_buf, BEAT_W'(b))] <= 1'b0;
+      if (beat_valid) word_written[word_of(beat_buf, beat_index)] <= 1'b1;
+    end
     if (rst || consume_valid) head_done <= '0;
     else if (wb_take) head_done <= head_done | wb_onehot;
     if (rst || !head_ready || !wb_ready || wb_take) stall <= 0;
@@ -350,10 +357,12 @@ module dvl_trk_checker #(
   wb_last: assert property (@(posedge clk) disable iff (rst)
       wb_valid |-> wb_beat_last == (!head_live || (head_left & ~head_next) == '0));
 
+  // A non-idempotent slot that stops at an error marks its later beats arrived without writing
+  // them, so a word not written since its buffer was taken may pass only with its error set.
   wb_beat_order: assert property (@(posedge clk) disable iff (rst)
       wb_valid && head_live |-> wb_onehot == head_next && consume_buf == head_buf
       && buf_arrived_reg[word_of(head_buf, wb_beat)] && wb_err == buf_err_reg[word_of(head_buf, wb_beat)]
-      && wb_data == data_shadow[word_of(head_buf, wb_beat)]);
+      && (word_written[word_of(head_buf, wb_beat)] ? wb_data == data_shadow[word_of(head_buf, wb_beat)] : wb_err));
 
   wb_not_live: assert property (@(posedge clk) disable iff (rst) wb_valid && !head_live |-> !wb_err);
 

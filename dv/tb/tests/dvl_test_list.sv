@@ -269,6 +269,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_ni_bare t = new();
       test = t;
     end
+    "ni_error_line": begin
+      dvl_test_ni_error_line t = new();
+      test = t;
+    end
     "noncanonical": begin
       dvl_test_noncanonical t = new();
       test = t;

@@ -433,6 +433,74 @@ class dvl_test_ni_bare extends dvl_test_corner_base;
   endfunction
 endclass
 
+// byte loads of 18 elements at offset 0x0d5 + 0x200 n of one non-idempotent 4 KB page in bare mode,
+// spread over the beats of one line, each with slverr or decerr on its first beat, or on its second
+// in odd rounds where it spans three beats, and followed by a load of 9 elements at 0x1d5 + 0x200 n
+class dvl_test_ni_error_line extends dvl_test_corner_base;
+  localparam u64_t NI_PAGE = 64'h7000_0000;
+  localparam int FIRST_VL = 18;
+
+  int rounds = 8;
+  u64_t fail_base[$];
+  int fail_k[$];
+
+  virtual function void configure(dvl_env env);
+    dvl_uop op;
+    u64_t base;
+    u64_t beat;
+    u64_t last_beat;
+    int beat_bytes;
+    int beats;
+    int k;
+    apply_plusargs();
+    use_bare(env, NI_PAGE, 4096, 0);
+    dvl_walk_ctl::current = null;
+    no_backpressure(env);
+    dvl_attr_steps::region(env, 1, NI_PAGE, 12, 1, 0, 0, 1);
+    beat_bytes = env.cfg.beat_bytes();
+    for (int round = 0; round < rounds; round++) begin
+      base = NI_PAGE + 64'h0d5 + 64'h200 * u64_t'(round);
+      beat = base & ~u64_t'(beat_bytes - 1);
+      last_beat = (base + u64_t'(FIRST_VL - 1)) & ~u64_t'(beat_bytes - 1);
+      beats = int'((last_beat - beat) / u64_t'(beat_bytes)) + 1;
+      if (beats > 2) beat += u64_t'(beat_bytes * (round % (beats - 1)));
+      env.errs.resp[beat] = round / 2 % 2 ? 2'b11 : 2'b10;
+      k = beat > base ? int'(beat - base) : 0;
+      op = unit_op(0, 8, 8, 1, FIRST_VL, 0, base);
+      op.vta = env.rng.chance(50);
+      env.add(item_of(op));
+      plan_fault(op, k);
+      fail_base.push_back(base);
+      fail_k.push_back(k);
+      env.add(item_of(unit_op(0, 8, 8, 0, 9, 0, NI_PAGE + 64'h1d5 + 64'h200 * u64_t'(round))));
+    end
+  endfunction
+
+  // the device saw every element up to the failing one once and no element after it
+  virtual function void final_check(dvl_env env);
+    u64_t pa;
+    int count;
+    int want;
+    check_exact(env);
+    foreach (env.sb.faulted[f])
+      if (env.sb.faulted[f].expected.cause != 5'd5)
+        env.fail($sformatf("%s: the model traps with cause %0d, 5 planned: %s", name, env.sb.faulted[f].expected.cause,
+                           env.sb.faulted[f].op.sprint()));
+    foreach (fail_base[n])
+      for (int element = 0; element < FIRST_VL; element++) begin
+        pa = fail_base[n] + u64_t'(element);
+        count = env.ni.count_at.exists(pa) ? env.ni.count_at[pa] : 0;
+        want = element <= fail_k[n] ? 1 : 0;
+        if (count != want)
+          env.fail($sformatf("%s: round %0d, failing at element %0d, read element %0d at %h %0d times, %0d expected",
+                             name, n, fail_k[n], element, pa, count, want));
+      end
+    if (env.r_slverr + env.r_decerr != rounds)
+      env.fail($sformatf("%s: %0d error beats taken for %0d rounds, one each expected", name,
+                         env.r_slverr + env.r_decerr, rounds));
+  endfunction
+endclass
+
 // loads whose own line request, with no next-page walk ahead of it, meets a non-canonical address:
 // strided and indexed elements that jump out of the canonical range and unit-stride loads whose first
 // active element lies outside it, in sv39 and then sv48
