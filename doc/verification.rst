@@ -140,13 +140,22 @@ takes the walker model's answers as correct.
 stability on every channel, quiet ports during reset, write bursts that
 start port-aligned and stay in their page, one write transaction
 outstanding, no read of a line already outstanding, and CSR changes only
-while idle. Each unit has its own bound checker in ``dv/checkers`` for its
-internal channels and invariants. Among them, the agen and ldal checkers
-assert that every load slot, store request and write-back item names the
-segment and field of its first flat element (``seg`` x (nf + 1) +
-``field`` = ``elem``), the ldal checker checks the steps of the segment
-deinterleave against flat positions, and the opq checker checks that the
-pass-1 fault segment holds the faulting element.
+while idle. In reset it checks every ready and valid output of the unit, and
+of the neighbours only RVALID and BVALID, which AXI4 requires low, because
+the unit ignores its other inputs in reset. Every lane row request must name
+a row of a source group of an op in flight. Port A may read the index group
+and v0 (when the op is masked and not a whole-register or mask op), and port
+D the store data group, with the group sizes of :doc:`interface` (Register
+groups). An op's groups may be read from the cycle it is accepted through
+the cycle of its completion. A squashed op's groups may be read until the
+unit next raises ``idle``, because the interface (Flush) lets the reads of a
+squashed op drain after the flush. Each unit has its own bound checker in
+``dv/checkers`` for its internal channels and invariants. Among them, the
+agen and ldal checkers assert that every load slot, store request and
+write-back item names the segment and field of its first flat element
+(``seg`` x (nf + 1) + ``field`` = ``elem``), the ldal checker checks the
+steps of the segment deinterleave against flat positions, and the opq
+checker checks that the pass-1 fault segment holds the faulting element.
 
 Store transactions
 ~~~~~~~~~~~~~~~~~~
@@ -314,6 +323,10 @@ reported but do not fail the target.
    * - ``reset_mid``
      - reset with walks outstanding, then an op offered in the first cycle
        after reset
+   * - ``reset_ready``
+     - three such resets under mild backpressure, with every neighbour ready
+       driven high and every valid low while reset is held (3 to 8 cycles),
+       which the unit must ignore
    * - ``us_flush``
      - random flushes, some followed by SFENCE.VMA, over unit-stride traffic
    * - ``walk_access``
@@ -621,6 +634,21 @@ reported but do not fail the target.
        reached by vstart or a mask) lies outside the range. Each must trap
        (or trim) at the planned element, and a load of an address that only
        Sv48 takes as canonical must complete
+   * - ``scatter_error``
+     - ordered scatters (``vsoxei16.v``) of SEW 16 and LMUL 8 at vl 512, cut
+       to VLMAX, with random indices over 64 KB, whose write of an element a
+       quarter to half of the way in meets SLVERR. Each is followed by two
+       short loads and a scatter that runs clean, with every read and write
+       response 20 cycles after its request and commits at once. The model
+       must trap at that element with cause 7
+   * - ``ni_error_line``
+     - byte loads of 18 elements from offset 0x0d5 of a non-idempotent 4 KB
+       page in Bare mode, so their elements span the beats of one line, with
+       SLVERR or DECERR on the first of these beats, or on the second in
+       every other round where they span three beats (the 64-bit port),
+       each followed by a load of 9 elements at 0x1d5. The model must trap
+       at the first element of the failing beat with cause 5, and the device
+       must see each element up to it once and no element after it
    * - ``cases``
      - the bare-metal programs run on QEMU (see `Reference programs`_), one
        op at a time from the memory and registers QEMU started with; seeds 3
@@ -634,7 +662,8 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 ``us_store``, ``random_faults`` and ``random_faults_contiguous`` runs and
 the unit testbenches, and ``x_small`` (the smallest TLB and a store queue of
 two) also runs ``random_xlate``, ``stale_xlate``, ``sq_recycle``,
-``ni_bare`` and ``noncanonical``. ``store_repage`` holds three stores at
+``ni_bare``, ``noncanonical``, ``scatter_error``, ``ni_error_line`` and
+``reset_ready``. ``store_repage`` holds three stores at
 once and fails at the start in a build with fewer store entries, so it
 does not run in ``x_small``. The
 builds with a 64-bit port (``x_small`` and ``x_narrow``, where a block of 256
@@ -1528,7 +1557,8 @@ kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
      - ``dvl_trk_checker``: ``wb_from_head``, ``wb_slot``
    * - a live slot gives each of its beats once, lowest first, after the beat
        has arrived, from its own buffer word and with that beat's error, and
-       its last item is marked
+       its last item is marked. A beat not written since its buffer was
+       taken passes only with its error set
      - ``dvl_trk_head``
      - nothing lost, ordering
      - ``dvl_trk_checker``: ``wb_beat_order``, ``wb_last``, ``wb_not_live``

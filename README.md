@@ -146,7 +146,7 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 ## Known issues
 
-No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
+Four runs are listed in `dv/tests/known_issues.txt`: `scatter_error` in the server, edge and x_small builds, and `random_faults` 53 in the server build. In each of them port A goes on reading rows of an indexed store's index group after the store has completed with a trap on a write error, which the port checker reports.
 
 - Layout: `dvl_opq`, `dvl_tlb`, `dvl_ldal`, `dvl_stb` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners (`dvl_stb` with +82.7 ps of setup slack at the slow corner). `dvl_agen` and `dvl_trk` have not run to their end, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 7 to 69 minutes each on four threads.
 - The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Its worst path runs through the element path's serial pick of NADDR entries in the assembler (+138.9 ps), and the field and segment step of eight elements (`step_fields`) is still a serial chain. The gate-level netlist is one change behind the RTL (the element path's registered open-transaction flags). The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
