@@ -33,8 +33,9 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_store_nomerge t = new();
       test = t;
     end
-    "reset_mid": begin
+    "reset_mid", "reset_ready": begin
       dvl_test_reset_mid t = new();
+      t.ready_in_reset = name == "reset_ready";
       test = t;
     end
     "us_flush": begin
@@ -268,6 +269,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_ni_bare t = new();
       test = t;
     end
+    "ni_error_line": begin
+      dvl_test_ni_error_line t = new();
+      test = t;
+    end
     "noncanonical": begin
       dvl_test_noncanonical t = new();
       test = t;
@@ -277,6 +282,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.small_pages = name == "load_ahead_4k";
       t.mixed = name == "load_ahead_mix" || name == "load_overlap";
       t.overlap = name == "load_overlap";
+      test = t;
+    end
+    "scatter_error": begin
+      dvl_test_scatter_error t = new();
       test = t;
     end
     "perf_triad": begin
