@@ -158,6 +158,8 @@ synth:
 		$(STA) -no_init -exit syn/sta.tcl | tee $(SYNTH_DIR)/sta.log
 	cat $(SYNTH_DIR)/stat.txt $(SYNTH_DIR)/timing.txt > $(SYNTH_DIR)/report.txt
 	@grep -q "^setup slack met" $(SYNTH_DIR)/timing.txt || { echo "synth: setup slack negative or not reported"; exit 1; }
+	@grep -q "^reset setup slack" $(SYNTH_DIR)/timing.txt || { echo "synth: no setup path from rst reported"; exit 1; }
+	@grep -q "^reset hold slack" $(SYNTH_DIR)/timing.txt || { echo "synth: no hold path from rst reported"; exit 1; }
 	@echo "synth: report in $(SYNTH_DIR)/report.txt"
 
 # layout of a reduced build with the OpenROAD flow, unit by unit, and the gate-level checks of the

@@ -7,14 +7,12 @@ set input_min 50
 set output_max [expr {0.2 * $period}]
 set output_min 50
 
-foreach port [all_inputs] {
-  if {[get_full_name $port] ni {clk rst}} {
-    set_input_delay -clock clk -max $input_max $port
-    set_input_delay -clock clk -min $input_min $port
-  }
-}
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $input_max $inputs
+set_input_delay -clock clk -min $input_min $inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# the synchronous reset is not buffered before placement, so it is timed there
-set_false_path -from [get_ports rst]
+# port drive and load, the values abc is given
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 3.898 [all_outputs]
