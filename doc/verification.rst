@@ -2180,15 +2180,40 @@ all have run.
    * - clock
      - 2,500 ps on ``clk``, propagated after clock tree synthesis
    * - inputs other than ``clk``, ``rst`` included
-     - 500 ps maximum and 50 ps minimum input delay, driven by
-       ``BUFx2_ASAP7_75t_R``
+     - the arrival of the port's net (below) as maximum and 50 ps as minimum
+       input delay, driven by ``BUFx2_ASAP7_75t_R``
    * - outputs
-     - 500 ps maximum and 50 ps minimum output delay, 3.898 fF load
+     - the cycle less the arrival of the port's net as maximum and -50 ps
+       as minimum output delay, 3.898 fF load
    * - corners
      - synthesis maps to the WC libraries (SS, 0.63 V, 100 C), and WC and
        BC (FF, 0.77 V, 25 C) are both timed
    * - floorplan
      - 45% core utilization, square core, 2 um margin, placement density 0.6
+
+Port delays are taken from the clock arrival at one register of the unit
+(``-reference_pin``, the first register clock pin by name), which the timer
+propagates at each corner, so launch and capture of a port path come from the
+same tree at the same corner.
+
+Each net between two units has one arrival time, listed for every unit port
+in ``syn/pnr/budgets.tcl``. The receiving unit takes it as the input delay and
+the driving unit is given the rest of the cycle as output delay, so the two
+budgets of a path between units add up to 2,500 ps. The minimum delays match
+in the same way: a receiver assumes that its inputs hold for 50 ps after the
+clock, and an output delay of -50 ps holds every driver to it. ``make
+pnr-budgets`` writes the table with ``syn/pnr/budgets.py`` from the units as
+the flow synthesizes them. ``syn/pnr/measure.tcl`` times each unit at the slow
+corner with its ports at the clock edge and records the worst delay from a
+register to each output (E), from each input to a register (L), and from each
+input to each output. The script follows the named connections of
+``dvl_top`` through these input-to-output paths, so a net behind a
+combinational path of another unit carries that delay in its E or L. The
+arrival is E plus a share of the time left, 2,500 - E - L, in the ratio of E +
+250 ps to L + 250 ps, so that a registered output keeps room for the wire
+and buffers that placement adds. A port of the top keeps the top's own budget
+of ``syn/constraints.sdc`` (500 ps outside the unit). The script prints every
+path through a unit that is given less time than it took after synthesis.
 
 The constraints carry no false path or multicycle path. After the flow,
 ``syn/pnr/check.tcl`` reads the routed design with its extracted
@@ -2325,26 +2350,6 @@ a hold repair margin of 20 ps (``HOLD_SLACK_MARGIN``), and each passed
 ``make pnr-check``. The run time is the sum of the flow's steps. The cells
 after routing are the core cells of the routed design, fill and tap cells
 excluded.
-
-The port constraints were changed twice because of ``dvl_opq``. Its first
-run, with port delays from the ideal clock, stopped in clock tree synthesis
-at the hold repair's buffer limit, because every registered input missed hold
-by the whole insertion delay of the tree. Its second run took port delays
-from a virtual clock whose latency spanned 70 ps (the earliest leaf at the
-fast corner) to 230 ps (the latest at the slow corner). It routed with -20.2
-ps of hold slack at the fast corner. A third run with a 60 ps hold repair
-margin stopped in clock tree synthesis at the buffer limit again (2,788 hold
-buffers, 2,175 endpoints short of the margin). Its failing paths were port
-paths: at the slow corner the input ``p1_tval[60]`` was launched at the
-virtual clock's 70 ps and captured at ``u_sq.p1_tval_reg[60]`` behind a
-216.8 ps tree, so it missed hold by 89.8 ps. The virtual clock paired the
-fast corner's earliest leaf with the slow corner's tree, a skew that one die
-at one corner never has. The port delays are now taken from the clock arrival
-at one register of the unit (``set_input_delay -reference_pin``, the first
-register clock pin by name), which the timer propagates at each corner, so
-launch and capture of a port path come from the same tree. The 50 ps minimum
-and 500 ps maximum delays are unchanged. The fourth run of ``dvl_opq`` is the
-one in the table.
 
 The gate-level checks last ran on the rebuilt store path, before the
 element path's decide register took its registered open-transaction flags.
