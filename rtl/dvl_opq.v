@@ -111,10 +111,16 @@ module dvl_opq #(
     p1_va_lo,
     p1_va_hi,
     p1_sig_idx,
+    p1_pa_line,
 
     sq_sig_valid,
     sq_sig_age,
     sq_sig,
+    sq_page_valid,
+    sq_page,
+    sq_page_lo,
+    sq_page_hi,
+    sq_many,
 
     ld_cpl_valid,
     ld_cpl_ready,
@@ -247,11 +253,17 @@ module dvl_opq #(
   input [63:0] p1_va_lo;
   input [63:0] p1_va_hi;
   input [SIG_IDX_W-1:0] p1_sig_idx;
+  input [LINE_W-1:0] p1_pa_line;
 
-  // store signatures
+  // store signatures and page records
   output [SQ_DEPTH-1:0] sq_sig_valid;
   output [SQ_DEPTH * AGE_W-1:0] sq_sig_age;
   output [SQ_DEPTH * SIG_W-1:0] sq_sig;
+  output [SQ_DEPTH * SQ_PAGES-1:0] sq_page_valid;
+  output [SQ_DEPTH * SQ_PAGES * (PA_W - 12)-1:0] sq_page;
+  output [SQ_DEPTH * SQ_PAGES * 6-1:0] sq_page_lo;
+  output [SQ_DEPTH * SQ_PAGES * 6-1:0] sq_page_hi;
+  output [SQ_DEPTH-1:0] sq_many;
 
   // load completion
   input ld_cpl_valid;
@@ -538,9 +550,15 @@ module dvl_opq #(
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
       .p1_sig_idx(p1_sig_idx),
+      .p1_pa_line(p1_pa_line),
       .sq_sig_valid(sq_sig_valid),
       .sq_sig_age(sq_sig_age),
       .sq_sig(sq_sig),
+      .sq_page_valid(sq_page_valid),
+      .sq_page(sq_page),
+      .sq_page_lo(sq_page_lo),
+      .sq_page_hi(sq_page_hi),
+      .sq_many(sq_many),
       .sth_valid(sth_valid),
       .sth_age(sth_age),
       .sth_sq(sth_sq),

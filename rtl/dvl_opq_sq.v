@@ -77,10 +77,16 @@ module dvl_opq_sq #(
     p1_va_lo,
     p1_va_hi,
     p1_sig_idx,
+    p1_pa_line,
 
     sq_sig_valid,
     sq_sig_age,
     sq_sig,
+    sq_page_valid,
+    sq_page,
+    sq_page_lo,
+    sq_page_hi,
+    sq_many,
 
     sth_valid,
     sth_age,
@@ -112,6 +118,8 @@ module dvl_opq_sq #(
   `include "dvl_func.vh"
 
   localparam SQ_CNT_W = SQ_W + 1;
+  localparam PPN_W = PA_W - 12;
+  localparam RECORDS = SQ_DEPTH * SQ_PAGES;
 
   input clk;
   input rst;
@@ -174,11 +182,17 @@ module dvl_opq_sq #(
   input [63:0] p1_va_lo;
   input [63:0] p1_va_hi;
   input [SIG_IDX_W-1:0] p1_sig_idx;
+  input [LINE_W-1:0] p1_pa_line;
 
-  // store signatures
+  // store signatures and page records
   output [SQ_DEPTH-1:0] sq_sig_valid;
   output [SQ_DEPTH * AGE_W-1:0] sq_sig_age;
   output [SQ_DEPTH * SIG_W-1:0] sq_sig;
+  output [RECORDS-1:0] sq_page_valid;
+  output [RECORDS * PPN_W-1:0] sq_page;
+  output [RECORDS * 6-1:0] sq_page_lo;
+  output [RECORDS * 6-1:0] sq_page_hi;
+  output [SQ_DEPTH-1:0] sq_many;
 
   // oldest store
   output sth_valid;
@@ -247,6 +261,11 @@ module dvl_opq_sq #(
   reg [SQ_DEPTH * 64-1:0] sq_lo_reg;
   reg [SQ_DEPTH * 64-1:0] sq_hi_reg;
   reg [SQ_DEPTH * SIG_W-1:0] sq_sig_reg;
+  reg [RECORDS-1:0] sq_page_valid_reg;
+  reg [RECORDS * PPN_W-1:0] sq_page_reg;
+  reg [RECORDS * 6-1:0] sq_page_lo_reg;
+  reg [RECORDS * 6-1:0] sq_page_hi_reg;
+  reg [SQ_DEPTH-1:0] sq_many_reg;
 
   assign sq_full = sq_valid_reg[sq_tail_reg];
 
@@ -288,6 +307,7 @@ module dvl_opq_sq #(
   reg [63:0] p1_lo_reg;
   reg [63:0] p1_hi_reg;
   reg [SIG_IDX_W-1:0] p1_sig_idx_reg;
+  reg [LINE_W-1:0] p1_pa_line_reg;
 
   wire p1_squash = s_flush_valid && age_younger(sq_age_reg[p1_sq*AGE_W+:AGE_W], s_flush_age);
 
@@ -306,6 +326,7 @@ module dvl_opq_sq #(
     p1_lo_reg <= p1_va_lo;
     p1_hi_reg <= p1_va_hi;
     p1_sig_idx_reg <= p1_sig_idx;
+    p1_pa_line_reg <= p1_pa_line;
   end
 
   // an end request reports seg = evl and carries no line
@@ -315,6 +336,46 @@ module dvl_opq_sq #(
   wire p1_lower = !sq_any_reg[p1_sq_reg] || p1_lo_reg < sq_lo_reg[p1_sq_reg*64+:64];
   wire p1_higher = !sq_any_reg[p1_sq_reg] || p1_hi_reg > sq_hi_reg[p1_sq_reg*64+:64];
   wire [SIG_W-1:0] p1_sig_bit = {{SIG_W - 1{1'b0}}, 1'b1} << p1_sig_idx_reg;
+
+  // A line of a recorded page widens that record, a line of a new page takes the first free
+  // record, and a line that finds neither marks the entry as many.
+  wire [PPN_W-1:0] p1_page = p1_pa_line_reg[LINE_W-1:6];
+  wire [5:0] p1_page_line = p1_pa_line_reg[5:0];
+  wire [SQ_PAGES-1:0] p1_record_valid = sq_page_valid_reg[p1_sq_reg*SQ_PAGES+:SQ_PAGES];
+  wire [SQ_PAGES*PPN_W-1:0] p1_record_page = sq_page_reg[p1_sq_reg*SQ_PAGES*PPN_W+:SQ_PAGES*PPN_W];
+  wire [SQ_PAGES*6-1:0] p1_record_lo = sq_page_lo_reg[p1_sq_reg*SQ_PAGES*6+:SQ_PAGES*6];
+  wire [SQ_PAGES*6-1:0] p1_record_hi = sq_page_hi_reg[p1_sq_reg*SQ_PAGES*6+:SQ_PAGES*6];
+  reg [SQ_PAGES-1:0] p1_page_hit;
+  reg [SQ_PAGES-1:0] p1_page_new;
+  reg p1_page_any;
+  reg p1_page_free;
+  reg [SQ_PAGES-1:0] p1_record_valid_next;
+  reg [SQ_PAGES*PPN_W-1:0] p1_record_page_next;
+  reg [SQ_PAGES*6-1:0] p1_record_lo_next;
+  reg [SQ_PAGES*6-1:0] p1_record_hi_next;
+  integer pg;
+
+  always @* begin
+    for (pg = 0; pg < SQ_PAGES; pg = pg + 1) begin
+      p1_page_hit[pg] = p1_record_valid[pg] && (p1_record_page[pg*PPN_W+:PPN_W] == p1_page);
+    end
+    p1_page_any  = p1_page_hit != {SQ_PAGES{1'b0}};
+    p1_page_free = 1'b0;
+    for (pg = 0; pg < SQ_PAGES; pg = pg + 1) begin
+      p1_page_new[pg] = !p1_page_any && !p1_page_free && !p1_record_valid[pg];
+      p1_page_free = p1_page_free || !p1_record_valid[pg];
+      p1_record_valid_next[pg] = p1_record_valid[pg] || p1_page_new[pg];
+      p1_record_page_next[pg*PPN_W+:PPN_W] = p1_page_new[pg] ? p1_page : p1_record_page[pg*PPN_W+:PPN_W];
+      p1_record_lo_next[pg*6+:6] = p1_record_lo[pg*6+:6];
+      p1_record_hi_next[pg*6+:6] = p1_record_hi[pg*6+:6];
+      if (p1_page_new[pg] || (p1_page_hit[pg] && (p1_page_line < p1_record_lo[pg*6+:6])))
+        p1_record_lo_next[pg*6+:6] = p1_page_line;
+      if (p1_page_new[pg] || (p1_page_hit[pg] && (p1_page_line > p1_record_hi[pg*6+:6])))
+        p1_record_hi_next[pg*6+:6] = p1_page_line;
+    end
+  end
+
+  wire p1_page_over = !p1_page_any && !p1_page_free;
 
   // store pass selection, held until taken
   wire [SQ_CNT_W-1:0] p1_started_count = count_sq(sq_valid_reg & sq_p1_started_reg);
@@ -383,6 +444,8 @@ module dvl_opq_sq #(
       sq_committed_reg <= {SQ_DEPTH{1'b0}};
       sq_fault_reg <= {SQ_DEPTH{1'b0}};
       sq_any_reg <= {SQ_DEPTH{1'b0}};
+      sq_page_valid_reg <= {RECORDS{1'b0}};
+      sq_many_reg <= {SQ_DEPTH{1'b0}};
       sq_head_reg <= {SQ_W{1'b0}};
       sq_tail_reg <= {SQ_W{1'b0}};
     end else begin
@@ -395,6 +458,8 @@ module dvl_opq_sq #(
       if (p1_live && p1_last_reg) sq_p1_done_reg[p1_sq_reg] <= 1'b1;
       if (p1_first_fault) sq_fault_reg[p1_sq_reg] <= 1'b1;
       if (p1_line) sq_any_reg[p1_sq_reg] <= 1'b1;
+      if (p1_line) sq_page_valid_reg[p1_sq_reg*SQ_PAGES+:SQ_PAGES] <= p1_record_valid_next;
+      if (p1_line && p1_page_over) sq_many_reg[p1_sq_reg] <= 1'b1;
       if (sq_push) begin
         sq_valid_reg[sq_tail_reg] <= 1'b1;
         sq_p1_started_reg[sq_tail_reg] <= 1'b0;
@@ -403,6 +468,8 @@ module dvl_opq_sq #(
         sq_committed_reg[sq_tail_reg] <= uop_commit;
         sq_fault_reg[sq_tail_reg] <= 1'b0;
         sq_any_reg[sq_tail_reg] <= 1'b0;
+        sq_page_valid_reg[sq_tail_reg*SQ_PAGES+:SQ_PAGES] <= {SQ_PAGES{1'b0}};
+        sq_many_reg[sq_tail_reg] <= 1'b0;
       end
     end
   end
@@ -435,6 +502,9 @@ module dvl_opq_sq #(
       if (p1_lower) sq_lo_reg[p1_sq_reg*64+:64] <= p1_lo_reg;
       if (p1_higher) sq_hi_reg[p1_sq_reg*64+:64] <= p1_hi_reg;
       sq_sig_reg[p1_sq_reg*SIG_W+:SIG_W] <= sq_sig_reg[p1_sq_reg*SIG_W+:SIG_W] | p1_sig_bit;
+      sq_page_reg[p1_sq_reg*SQ_PAGES*PPN_W+:SQ_PAGES*PPN_W] <= p1_record_page_next;
+      sq_page_lo_reg[p1_sq_reg*SQ_PAGES*6+:SQ_PAGES*6] <= p1_record_lo_next;
+      sq_page_hi_reg[p1_sq_reg*SQ_PAGES*6+:SQ_PAGES*6] <= p1_record_hi_next;
     end
   end
 
@@ -447,6 +517,12 @@ module dvl_opq_sq #(
       assign sq_sig[s*SIG_W+:SIG_W] = sq_sig_reg[s*SIG_W+:SIG_W];
     end
   endgenerate
+
+  assign sq_page_valid = sq_page_valid_reg;
+  assign sq_page = sq_page_reg;
+  assign sq_page_lo = sq_page_lo_reg;
+  assign sq_page_hi = sq_page_hi_reg;
+  assign sq_many = sq_many_reg;
 
   assign sth_valid = sq_valid_reg[sq_head_reg];
   assign sth_age = sq_age_reg[sq_head_reg*AGE_W+:AGE_W];

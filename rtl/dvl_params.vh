@@ -18,6 +18,7 @@ localparam BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
 localparam AXI_SIZE = $clog2(BEAT_BYTES);
 localparam LINE_W = PA_W - 6;
 localparam SIG_IDX_W = $clog2(SIG_W);
+localparam SQ_PAGES = 2;
 localparam RUN_MAX = 8;
 localparam MAP_W = 64;
 localparam COUNT_W = 7;

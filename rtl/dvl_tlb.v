@@ -49,6 +49,11 @@ module dvl_tlb #(
     sq_sig_valid,
     sq_sig_age,
     sq_sig,
+    sq_page_valid,
+    sq_page,
+    sq_page_lo,
+    sq_page_hi,
+    sq_many,
     streq_valid,
     streq_ready,
     streq_age,
@@ -77,6 +82,7 @@ module dvl_tlb #(
     p1_va_lo,
     p1_va_hi,
     p1_sig_idx,
+    p1_pa_line,
     sp_valid,
     sp_ready,
     sp_age,
@@ -163,6 +169,11 @@ module dvl_tlb #(
   input [SQ_DEPTH-1:0] sq_sig_valid;
   input [SQ_DEPTH*AGE_W-1:0] sq_sig_age;
   input [SQ_DEPTH*SIG_W-1:0] sq_sig;
+  input [SQ_DEPTH*SQ_PAGES-1:0] sq_page_valid;
+  input [SQ_DEPTH*SQ_PAGES*(PA_W-12)-1:0] sq_page;
+  input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_lo;
+  input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_hi;
+  input [SQ_DEPTH-1:0] sq_many;
 
   // store port
   input streq_valid;
@@ -193,6 +204,7 @@ module dvl_tlb #(
   output [63:0] p1_va_lo;
   output [63:0] p1_va_hi;
   output [SIG_IDX_W-1:0] p1_sig_idx;
+  output [LINE_W-1:0] p1_pa_line;
   output sp_valid;
   input sp_ready;
   output [AGE_W-1:0] sp_age;
@@ -543,6 +555,11 @@ module dvl_tlb #(
       .sq_sig_valid(sq_sig_valid),
       .sq_sig_age(sq_sig_age),
       .sq_sig(sq_sig),
+      .sq_page_valid(sq_page_valid),
+      .sq_page(sq_page),
+      .sq_page_lo(sq_page_lo),
+      .sq_page_hi(sq_page_hi),
+      .sq_many(sq_many),
       .csr_satp_mode(csr_satp_mode),
       .csr_priv(csr_priv),
       .csr_sum(csr_sum),
@@ -643,6 +660,7 @@ module dvl_tlb #(
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
       .p1_sig_idx(p1_sig_idx),
+      .p1_pa_line(p1_pa_line),
       .sp_valid(sp_valid),
       .sp_ready(sp_ready),
       .sp_age(sp_age),

@@ -49,6 +49,11 @@ module dvl_tlb_ld #(
     sq_sig_valid,
     sq_sig_age,
     sq_sig,
+    sq_page_valid,
+    sq_page,
+    sq_page_lo,
+    sq_page_hi,
+    sq_many,
     csr_satp_mode,
     csr_priv,
     csr_sum,
@@ -136,6 +141,11 @@ module dvl_tlb_ld #(
   input [SQ_DEPTH-1:0] sq_sig_valid;
   input [SQ_DEPTH*AGE_W-1:0] sq_sig_age;
   input [SQ_DEPTH*SIG_W-1:0] sq_sig;
+  input [SQ_DEPTH*SQ_PAGES-1:0] sq_page_valid;
+  input [SQ_DEPTH*SQ_PAGES*(PA_W-12)-1:0] sq_page;
+  input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_lo;
+  input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_hi;
+  input [SQ_DEPTH-1:0] sq_many;
 
   // translation control
   input [3:0] csr_satp_mode;
@@ -321,15 +331,32 @@ module dvl_tlb_ld #(
   wire [LINE_W-1:0] ld_line_tr = {ld_ppn, l2_vaddr_reg[11:6]};
   wire [LINE_W-1:0] ld_line_bare = l2_vaddr_reg[PA_W-1:6];
 
+  // store page records, compared beside the signature lookup from the same ppn
+  reg [SQ_DEPTH*SQ_PAGES-1:0] ld_in_range;
+  reg [SQ_DEPTH*SQ_PAGES-1:0] ld_in_page_tr;
+  reg [SQ_DEPTH*SQ_PAGES-1:0] ld_in_page_bare;
+  integer rec;
+
+  always @* begin
+    for (rec = 0; rec < SQ_DEPTH * SQ_PAGES; rec = rec + 1) begin
+      ld_in_range[rec] = sq_page_valid[rec] && (l2_vaddr_reg[11:6] >= sq_page_lo[rec*6+:6])
+          && (l2_vaddr_reg[11:6] <= sq_page_hi[rec*6+:6]);
+      ld_in_page_tr[rec] = ld_in_range[rec] && (sq_page[rec*PPN_W+:PPN_W] == ld_ppn);
+      ld_in_page_bare[rec] = ld_in_range[rec] && (sq_page[rec*PPN_W+:PPN_W] == l2_vaddr_reg[PA_W-1:12]);
+    end
+  end
+
   reg [SQ_DEPTH-1:0] ld_sig_tr;
   reg [SQ_DEPTH-1:0] ld_sig_bare;
   integer sq;
 
   always @* begin
     for (sq = 0; sq < SQ_DEPTH; sq = sq + 1) begin
-      ld_sig_tr[sq] = l2_older_reg[sq] && sq_sig_valid[sq] && sq_sig[sq*SIG_W+{{(32-SIG_IDX_W){1'b0}}, ld_sig_idx}];
+      ld_sig_tr[sq] = l2_older_reg[sq] && sq_sig_valid[sq] && sq_sig[sq*SIG_W+{{(32-SIG_IDX_W){1'b0}}, ld_sig_idx}]
+          && (sq_many[sq] || (ld_in_page_tr[sq*SQ_PAGES+:SQ_PAGES] != {SQ_PAGES{1'b0}}));
       ld_sig_bare[sq] = l2_older_reg[sq] && sq_sig_valid[sq]
-          && sq_sig[sq*SIG_W+{{(32-SIG_IDX_W){1'b0}}, l2_bare_sig_reg}];
+          && sq_sig[sq*SIG_W+{{(32-SIG_IDX_W){1'b0}}, l2_bare_sig_reg}]
+          && (sq_many[sq] || (ld_in_page_bare[sq*SQ_PAGES+:SQ_PAGES] != {SQ_PAGES{1'b0}}));
     end
   end
 

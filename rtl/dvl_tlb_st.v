@@ -52,6 +52,7 @@ module dvl_tlb_st #(
     p1_va_lo,
     p1_va_hi,
     p1_sig_idx,
+    p1_pa_line,
     sp_valid,
     sp_ready,
     sp_age,
@@ -147,6 +148,7 @@ module dvl_tlb_st #(
   output [63:0] p1_va_lo;
   output [63:0] p1_va_hi;
   output [SIG_IDX_W-1:0] p1_sig_idx;
+  output [LINE_W-1:0] p1_pa_line;
 
   // pass-2 lines
   output sp_valid;
@@ -575,6 +577,7 @@ module dvl_tlb_st #(
   reg [63:0] p1_va_lo_reg;
   reg [63:0] p1_va_hi_reg;
   reg [SIG_IDX_W-1:0] p1_sig_idx_reg;
+  reg [LINE_W-1:0] p1_pa_line_reg;
 
   reg [AGE_W-1:0] sp_age_reg;
   reg [`DVL_FILL_W-1:0] sp_fill_reg;
@@ -609,6 +612,7 @@ module dvl_tlb_st #(
         p1_va_lo_reg <= s2_vaddr_reg;
         p1_va_hi_reg <= s2_vend_reg;
         p1_sig_idx_reg <= st_sig_idx;
+        p1_pa_line_reg <= st_line;
       end
       if (st_emit && s2_pass2_reg) begin
         sp_valid_reg <= 1'b1;
@@ -644,6 +648,7 @@ module dvl_tlb_st #(
   assign p1_va_lo = p1_va_lo_reg;
   assign p1_va_hi = p1_va_hi_reg;
   assign p1_sig_idx = p1_sig_idx_reg;
+  assign p1_pa_line = p1_pa_line_reg;
   assign sp_valid = sp_valid_reg;
   assign sp_age = sp_age_reg;
   assign sp_fill = sp_fill_reg;

@@ -176,6 +176,9 @@ module dvl_top #(
   localparam BEAT_W = (AXI_DATA_W < 512) ? $clog2(512 / AXI_DATA_W) : 1;
   localparam LINE_W = PA_W - 6;
   localparam SIG_IDX_W = $clog2(SIG_W);
+  localparam SQ_PAGES = 2;
+  localparam RECORDS = SQ_DEPTH * SQ_PAGES;
+  localparam PPN_W = PA_W - 12;
   localparam MAP_W = 64;
   localparam COUNT_W = 7;
 
@@ -282,6 +285,7 @@ module dvl_top #(
   wire [                63:0] p1_va_lo;
   wire [                63:0] p1_va_hi;
   wire [       SIG_IDX_W-1:0] p1_sig_idx;
+  wire [          LINE_W-1:0] p1_pa_line;
 
   // store pass 2 lines
   wire                        sp_valid;
@@ -302,10 +306,15 @@ module dvl_top #(
   wire [            VL_W-1:0] sp_seg;
   wire [                 2:0] sp_field;
 
-  // store signatures
+  // store signatures and page records
   wire [        SQ_DEPTH-1:0] sq_sig_valid;
   wire [SQ_DEPTH * AGE_W-1:0] sq_sig_age;
   wire [SQ_DEPTH * SIG_W-1:0] sq_sig;
+  wire [         RECORDS-1:0] sq_page_valid;
+  wire [ RECORDS * PPN_W-1:0] sq_page;
+  wire [     RECORDS * 6-1:0] sq_page_lo;
+  wire [     RECORDS * 6-1:0] sq_page_hi;
+  wire [        SQ_DEPTH-1:0] sq_many;
 
   // translated load lines
   wire                        tk_valid;
@@ -522,9 +531,15 @@ module dvl_top #(
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
       .p1_sig_idx(p1_sig_idx),
+      .p1_pa_line(p1_pa_line),
       .sq_sig_valid(sq_sig_valid),
       .sq_sig_age(sq_sig_age),
       .sq_sig(sq_sig),
+      .sq_page_valid(sq_page_valid),
+      .sq_page(sq_page),
+      .sq_page_lo(sq_page_lo),
+      .sq_page_hi(sq_page_hi),
+      .sq_many(sq_many),
       .ld_cpl_valid(ld_cpl_valid),
       .ld_cpl_ready(ld_cpl_ready),
       .ld_cpl_age(ld_cpl_age),
@@ -713,6 +728,11 @@ module dvl_top #(
       .sq_sig_valid(sq_sig_valid),
       .sq_sig_age(sq_sig_age),
       .sq_sig(sq_sig),
+      .sq_page_valid(sq_page_valid),
+      .sq_page(sq_page),
+      .sq_page_lo(sq_page_lo),
+      .sq_page_hi(sq_page_hi),
+      .sq_many(sq_many),
       .streq_valid(streq_valid),
       .streq_ready(streq_ready),
       .streq_age(streq_age),
@@ -741,6 +761,7 @@ module dvl_top #(
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
       .p1_sig_idx(p1_sig_idx),
+      .p1_pa_line(p1_pa_line),
       .sp_valid(sp_valid),
       .sp_ready(sp_ready),
       .sp_age(sp_age),

@@ -4,6 +4,8 @@ module dvl_opq_checker #(
     parameter VLEN = 1024,
     parameter LQ_DEPTH = 8,
     parameter SQ_DEPTH = 8,
+    parameter SQ_PAGES = 2,
+    parameter PA_W = 48,
     parameter AGE_W = 8
 ) (
     input clk,
@@ -242,6 +244,50 @@ module dvl_opq_checker #(
       dvl_opq.u_sq.p1_hi_reg
   ));
 
+  // Every live pass-1 line lands in the page records of its entry, or the entry is marked many.
+  // The records of one entry hold distinct pages, fill from the first, and have low <= high.
+  localparam PPN_W = PA_W - 12;
+
+  function automatic bit records_hold(input int entry, input logic [PPN_W-1:0] page, input logic [5:0] line);
+    if (dvl_opq.u_sq.sq_many_reg[entry]) return 1'b1;
+    for (int p = 0; p < SQ_PAGES; p++) begin
+      int rec = entry * SQ_PAGES + p;
+      if (dvl_opq.u_sq.sq_page_valid_reg[rec] && dvl_opq.u_sq.sq_page_reg[rec*PPN_W+:PPN_W] == page
+          && line >= dvl_opq.u_sq.sq_page_lo_reg[rec*6+:6] && line <= dvl_opq.u_sq.sq_page_hi_reg[rec*6+:6])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit records_sound(input int entry);
+    for (int p = 0; p < SQ_PAGES; p++) begin
+      int rec = entry * SQ_PAGES + p;
+      if (!dvl_opq.u_sq.sq_page_valid_reg[rec]) begin
+        if (p + 1 < SQ_PAGES && dvl_opq.u_sq.sq_page_valid_reg[rec+1]) return 1'b0;
+        if (dvl_opq.u_sq.sq_many_reg[entry]) return 1'b0;
+        continue;
+      end
+      if (dvl_opq.u_sq.sq_page_lo_reg[rec*6+:6] > dvl_opq.u_sq.sq_page_hi_reg[rec*6+:6]) return 1'b0;
+      for (int q = p + 1; q < SQ_PAGES; q++)
+        if (dvl_opq.u_sq.sq_page_valid_reg[entry*SQ_PAGES+q]
+            && dvl_opq.u_sq.sq_page_reg[(entry*SQ_PAGES+q)*PPN_W+:PPN_W] == dvl_opq.u_sq.sq_page_reg[rec*PPN_W+:PPN_W])
+          return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_p1_line_recorded :
+  assert property (dvl_opq.u_sq.p1_line && !s_flush_valid |=> records_hold(
+      int'($past(dvl_opq.u_sq.p1_sq_reg)),
+      $past(dvl_opq.u_sq.p1_pa_line_reg[PPN_W+5:6]),
+      $past(dvl_opq.u_sq.p1_pa_line_reg[5:0])
+  ));
+
+  for (genvar entry = 0; entry < SQ_DEPTH; entry++) begin : g_records
+    a_records_sound :
+    assert property (sq_valid_reg[entry] |-> records_sound(entry));
+  end
+
   a_idle_empty :
   assert property (idle |-> !m_cpl_valid && !st_op_valid && !sth_valid && !ld_start);
 
@@ -256,6 +302,8 @@ bind dvl_opq dvl_opq_checker #(
     .VLEN(VLEN),
     .LQ_DEPTH(LQ_DEPTH),
     .SQ_DEPTH(SQ_DEPTH),
+    .SQ_PAGES(SQ_PAGES),
+    .PA_W(PA_W),
     .AGE_W(AGE_W)
 ) u_opq_checker (
     .clk(clk),

@@ -7,6 +7,9 @@ module dvl_tlb_checker #(
     parameter NWALK = 2,
     parameter NPARK = 8,
     parameter NRP = 128,
+    parameter SQ_DEPTH = 8,
+    parameter SQ_PAGES = 2,
+    parameter SIG_W = 32,
     parameter PA_W = 48,
     parameter AGE_W = 8,
     parameter SLOT_W = 7,
@@ -35,6 +38,20 @@ module dvl_tlb_checker #(
     input [     LINE_W-1:0] tk_line,
     input                   tk_ni,
     input [     SLOT_W-1:0] slot_head,
+
+    input [SQ_DEPTH-1:0] sq_sig_valid,
+    input [SQ_DEPTH*AGE_W-1:0] sq_sig_age,
+    input [SQ_DEPTH*SIG_W-1:0] sq_sig,
+    input [SQ_DEPTH*SQ_PAGES-1:0] sq_page_valid,
+    input [SQ_DEPTH*SQ_PAGES*(LINE_W-6)-1:0] sq_page,
+    input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_lo,
+    input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_hi,
+    input [SQ_DEPTH-1:0] sq_many,
+    input ld_t2_park,
+    input [SQ_DEPTH-1:0] ld_t2_park_sig,
+    input ld_t2_live,
+    input [AGE_W-1:0] ld_t2_age,
+    input [LINE_W-1:0] ld_t2_line,
     input                   s_commit_valid,
     input [      AGE_W-1:0] s_commit_age,
 
@@ -200,6 +217,45 @@ module dvl_tlb_checker #(
   end
 
   a_fill_count: assert property (fills_out <= requests_in);
+
+  // store ordering: a load line waits on an older store only where the store's page records hold
+  // the line, and leaves only where the records or the signature miss it
+  localparam PPN_W = LINE_W - 6;
+  localparam SIG_IDX_W = $clog2(SIG_W);
+
+  function automatic bit store_records(input bit [LINE_W-1:0] line, input int store);
+    if (sq_many[store]) return 1'b1;
+    for (int page = 0; page < SQ_PAGES; page++) begin
+      int rec = store * SQ_PAGES + page;
+      if (sq_page_valid[rec] && sq_page[rec*PPN_W+:PPN_W] == line[LINE_W-1:6]
+          && line[5:0] >= sq_page_lo[rec*6+:6] && line[5:0] <= sq_page_hi[rec*6+:6])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int line_sig(input bit [LINE_W-1:0] line);
+    int index = 0;
+    for (int bit_at = 0; bit_at < LINE_W; bit_at += SIG_IDX_W)
+      index ^= int'((line >> bit_at) & ((LINE_W'(1) << SIG_IDX_W) - 1));
+    return index;
+  endfunction
+
+  function automatic bit store_holds(input bit [LINE_W-1:0] line, input bit [AGE_W-1:0] age);
+    for (int store = 0; store < SQ_DEPTH; store++)
+      if (sq_sig_valid[store] && age_younger(age, sq_sig_age[store*AGE_W+:AGE_W])
+          && sq_sig[store*SIG_W+line_sig(line)] && store_records(line, store))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  for (genvar store = 0; store < SQ_DEPTH; store++) begin : g_store_park
+    a_park_in_records: assert property (ld_t2_park && ld_t2_park_sig[store] |-> store_records(ld_t2_line, store))
+    else $error("load line %h parks on store %0d outside its page records", ld_t2_line, store);
+  end
+
+  a_live_past_store: assert property (ld_t2_live |-> !store_holds(ld_t2_line, ld_t2_age))
+  else $error("load line %h age %0d leaves past an older store that holds it", ld_t2_line, ld_t2_age);
 
   // walk slots
   function automatic bit walk_duplicate(input bit [NWALK-1:0] busy, input bit [NWALK-1:0] inval,
@@ -580,6 +636,9 @@ bind dvl_tlb dvl_tlb_checker #(
     .NWALK(NWALK),
     .NPARK(NPARK),
     .NRP(NRP),
+    .SQ_DEPTH(SQ_DEPTH),
+    .SQ_PAGES(SQ_PAGES),
+    .SIG_W(SIG_W),
     .PA_W(PA_W),
     .AGE_W(AGE_W),
     .SLOT_W(SLOT_W),
@@ -606,6 +665,19 @@ bind dvl_tlb dvl_tlb_checker #(
     .tk_line(tk_line),
     .tk_ni(tk_ni),
     .slot_head(slot_head),
+    .sq_sig_valid(sq_sig_valid),
+    .sq_sig_age(sq_sig_age),
+    .sq_sig(sq_sig),
+    .sq_page_valid(sq_page_valid),
+    .sq_page(sq_page),
+    .sq_page_lo(sq_page_lo),
+    .sq_page_hi(sq_page_hi),
+    .sq_many(sq_many),
+    .ld_t2_park(u_ld.ld_park),
+    .ld_t2_park_sig(u_ld.ld_park_sig),
+    .ld_t2_live(u_ld.ld_emit && u_ld.ld_emit_fill == `DVL_FILL_LIVE),
+    .ld_t2_age(u_ld.l2_age_reg),
+    .ld_t2_line(u_ld.l2_bare_reg ? u_ld.ld_line_bare : u_ld.ld_line_tr),
     .s_commit_valid(s_commit_valid),
     .s_commit_age(s_commit_age),
     .streq_valid(streq_valid),

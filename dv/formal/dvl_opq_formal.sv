@@ -40,6 +40,7 @@ module dvl_opq_formal (
     input [            63:0] p1_va_lo,
     input [            63:0] p1_va_hi,
     input [             1:0] p1_sig_idx,
+    input [             7:0] p1_pa_line,
     input                    ld_cpl_valid,
     input [             3:0] ld_cpl_age,
     input [             1:0] ld_cpl_status,
@@ -61,6 +62,9 @@ module dvl_opq_formal (
   localparam SQ_DEPTH = 2;
   localparam VL_W = 8;
   localparam SIG_W = 4;
+  localparam PA_W = 14;
+  localparam PPN_W = PA_W - 12;
+  localparam RECORDS = SQ_DEPTH * 2;
 
   wire                      s_uop_ready;
   wire                      m_cpl_valid;
@@ -110,6 +114,11 @@ module dvl_opq_formal (
   wire [      SQ_DEPTH-1:0] sq_sig_valid;
   wire [SQ_DEPTH*AGE_W-1:0] sq_sig_age;
   wire [SQ_DEPTH*SIG_W-1:0] sq_sig;
+  wire [       RECORDS-1:0] sq_page_valid;
+  wire [ RECORDS*PPN_W-1:0] sq_page;
+  wire [     RECORDS*6-1:0] sq_page_lo;
+  wire [     RECORDS*6-1:0] sq_page_hi;
+  wire [      SQ_DEPTH-1:0] sq_many;
   wire                      ld_cpl_ready;
   wire                      sth_valid;
   wire [         AGE_W-1:0] sth_age;
@@ -138,7 +147,7 @@ module dvl_opq_formal (
       .NWALK(1),
       .NADDR(1),
       .NPARK(2),
-      .PA_W(12),
+      .PA_W(PA_W),
       .AGE_W(AGE_W),
       .SIG_W(SIG_W)
   ) dut (
@@ -226,9 +235,15 @@ module dvl_opq_formal (
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
       .p1_sig_idx(p1_sig_idx),
+      .p1_pa_line(p1_pa_line),
       .sq_sig_valid(sq_sig_valid),
       .sq_sig_age(sq_sig_age),
       .sq_sig(sq_sig),
+      .sq_page_valid(sq_page_valid),
+      .sq_page(sq_page),
+      .sq_page_lo(sq_page_lo),
+      .sq_page_hi(sq_page_hi),
+      .sq_many(sq_many),
       .ld_cpl_valid(ld_cpl_valid),
       .ld_cpl_ready(ld_cpl_ready),
       .ld_cpl_age(ld_cpl_age),

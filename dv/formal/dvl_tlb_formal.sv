@@ -22,7 +22,9 @@ module dvl_tlb_formal #(
     parameter SLOT_W = 3,
     parameter SQ_W = 1,
     parameter VL_W = 8,
-    parameter WALK_W = 1
+    parameter WALK_W = 1,
+    parameter RECORDS = 4,
+    parameter PPN_W = 28
 ) (
     input                       clk,
     input                       rst,
@@ -43,6 +45,11 @@ module dvl_tlb_formal #(
     input [       SQ_DEPTH-1:0] sq_sig_valid,
     input [ SQ_DEPTH*AGE_W-1:0] sq_sig_age,
     input [ SQ_DEPTH*SIG_W-1:0] sq_sig,
+    input [        RECORDS-1:0] sq_page_valid,
+    input [  RECORDS*PPN_W-1:0] sq_page,
+    input [      RECORDS*6-1:0] sq_page_lo,
+    input [      RECORDS*6-1:0] sq_page_hi,
+    input [       SQ_DEPTH-1:0] sq_many,
     input                       streq_valid,
     input [          AGE_W-1:0] streq_age,
     input [           SQ_W-1:0] streq_sq,
@@ -110,6 +117,7 @@ module dvl_tlb_formal #(
   wire [            63:0] p1_va_lo;
   wire [            63:0] p1_va_hi;
   wire [   SIG_IDX_W-1:0] p1_sig_idx;
+  wire [      LINE_W-1:0] p1_pa_line;
   wire                    sp_valid;
   wire [       AGE_W-1:0] sp_age;
   wire [ `DVL_FILL_W-1:0] sp_fill;
@@ -184,6 +192,11 @@ module dvl_tlb_formal #(
       .sq_sig_valid(sq_sig_valid),
       .sq_sig_age(sq_sig_age),
       .sq_sig(sq_sig),
+      .sq_page_valid(sq_page_valid),
+      .sq_page(sq_page),
+      .sq_page_lo(sq_page_lo),
+      .sq_page_hi(sq_page_hi),
+      .sq_many(sq_many),
       .streq_valid(streq_valid),
       .streq_ready(streq_ready),
       .streq_age(streq_age),
@@ -212,6 +225,7 @@ module dvl_tlb_formal #(
       .p1_va_lo(p1_va_lo),
       .p1_va_hi(p1_va_hi),
       .p1_sig_idx(p1_sig_idx),
+      .p1_pa_line(p1_pa_line),
       .sp_valid(sp_valid),
       .sp_ready(sp_ready),
       .sp_age(sp_age),

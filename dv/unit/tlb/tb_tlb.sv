@@ -57,6 +57,11 @@ module tb_tlb #(
   logic [SQ_DEPTH-1:0] sq_sig_valid = 0;
   logic [SQ_DEPTH*AGE_W-1:0] sq_sig_age = 0;
   logic [SQ_DEPTH*SIG_W-1:0] sq_sig = 0;
+  logic [SQ_DEPTH*SQ_PAGES-1:0] sq_page_valid = 0;
+  logic [SQ_DEPTH*SQ_PAGES*(PA_W-12)-1:0] sq_page = 0;
+  logic [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_lo = 0;
+  logic [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_hi = 0;
+  logic [SQ_DEPTH-1:0] sq_many = 0;
   logic streq_valid = 0;
   logic streq_ready;
   logic [AGE_W-1:0] streq_age = 0;
@@ -85,6 +90,7 @@ module tb_tlb #(
   logic [63:0] p1_va_lo;
   logic [63:0] p1_va_hi;
   logic [SIG_IDX_W-1:0] p1_sig_idx;
+  logic [LINE_W-1:0] p1_pa_line;
   logic sp_valid;
   logic sp_ready = 1;
   logic [AGE_W-1:0] sp_age;
@@ -364,10 +370,38 @@ module tb_tlb #(
   store_t sp_expect[$];
   int stores_done = 0;
 
-  // fake store queue for signature parking
+  // fake store queue for signature parking: signature, page records with their line ranges, and
+  // the flag for a store over more pages than it has records
   bit [AGE_W-1:0] sq_age_model[SQ_DEPTH];
   bit [SIG_W-1:0] sq_sig_model[SQ_DEPTH];
+  bit sq_page_valid_model[SQ_DEPTH][SQ_PAGES];
+  u64 sq_page_model[SQ_DEPTH][SQ_PAGES];
+  int sq_lo_model[SQ_DEPTH][SQ_PAGES];
+  int sq_hi_model[SQ_DEPTH][SQ_PAGES];
+  bit sq_many_model[SQ_DEPTH];
   bit [SQ_DEPTH-1:0] sq_valid_prev = 0;
+  int range_pass_seen = 0;
+
+  function automatic bit records_hold(int q, u64 line);
+    if (sq_many_model[q]) return 1;
+    for (int p = 0; p < SQ_PAGES; p++)
+      if (sq_page_valid_model[q][p] && sq_page_model[q][p] == (line >> 6) && int'(line & 63) >= sq_lo_model[q][p]
+          && int'(line & 63) <= sq_hi_model[q][p])
+        return 1;
+    return 0;
+  endfunction
+
+  // drives the records of store q from the model
+  task automatic drive_records(int q);
+    sq_many[q] <= sq_many_model[q];
+    for (int p = 0; p < SQ_PAGES; p++) begin
+      automatic int r = q * SQ_PAGES + p;
+      sq_page_valid[r] <= sq_page_valid_model[q][p];
+      sq_page[r*(PA_W-12)+:(PA_W-12)] <= (PA_W - 12)'(sq_page_model[q][p]);
+      sq_page_lo[r*6+:6] <= 6'(sq_lo_model[q][p]);
+      sq_page_hi[r*6+:6] <= 6'(sq_hi_model[q][p]);
+    end
+  endtask
 
   // walker model
   typedef struct {
@@ -471,9 +505,14 @@ module tb_tlb #(
         end
         if (tk_fill == `DVL_FILL_LIVE && ld_open.exists(int'(tk_slot))) begin
           automatic int idx = ref_sig(u64'(tk_line));
+          automatic bit passed = 0;
           for (int q = 0; q < SQ_DEPTH; q++)
-            if (sq_valid_prev[q] && age_younger(ld_open[int'(tk_slot)].age, sq_age_model[q]) && sq_sig_model[q][idx])
-              fail($sformatf("slot %0d went out past older store %0d on signature %0d", tk_slot, q, idx));
+            if (sq_valid_prev[q] && age_younger(ld_open[int'(tk_slot)].age, sq_age_model[q]) && sq_sig_model[q][idx]) begin
+              if (records_hold(q, u64'(tk_line)))
+                fail($sformatf("slot %0d went out past older store %0d on signature %0d", tk_slot, q, idx));
+              else passed = 1;
+            end
+          if (passed) range_pass_seen++;
         end
       end else if (ld_fault_valid && !(tk_valid && tk_new)) begin
         fail("ld_fault pulse without a new output");
@@ -627,6 +666,8 @@ module tb_tlb #(
             fail($sformatf("p1 va %h: fault %0d cause %0d, expected %0d %0d", t.va, p1_fault, p1_cause, x.fault, x.cause));
           if (!x.fault && t.kind == `DVL_REQ_LINE && int'(p1_sig_idx) != ref_sig(x.line))
             fail($sformatf("p1 va %h: signature %0d, expected %0d", t.va, p1_sig_idx, ref_sig(x.line)));
+          if (!x.fault && t.kind == `DVL_REQ_LINE && u64'(p1_pa_line) != x.line)
+            fail($sformatf("p1 va %h: line %h, expected %h", t.va, p1_pa_line, x.line));
           stores_done++;
         end
       end
@@ -994,13 +1035,26 @@ module tb_tlb #(
     wait_quiet();
   endtask
 
-  // older stores with random signatures, armed while the unit is quiet
+  // older stores with random signatures, armed while the unit is quiet. A quarter of them cover
+  // more pages than they have records, and the others record pages the traffic uses, with random
+  // line ranges.
   task automatic arm_stores(int density);
     for (int q = 0; q < SQ_DEPTH; q++) begin
       sq_age_model[q] = next_age - AGE_W'(q) ;
       for (int b = 0; b < SIG_W; b++) sq_sig_model[q][b] = ($urandom_range(0, 99) < density);
       sq_sig_age[q*AGE_W+:AGE_W] <= sq_age_model[q];
       sq_sig[q*SIG_W+:SIG_W] <= sq_sig_model[q];
+      sq_many_model[q] = ($urandom_range(0, 3) == 0);
+      for (int p = 0; p < SQ_PAGES; p++) begin
+        automatic xlate_t x = ref_translate(rand_va(), 0);
+        automatic int a = $urandom_range(0, 63);
+        automatic int b = $urandom_range(0, 63);
+        sq_page_valid_model[q][p] = !x.fault && (p == 0 || sq_page_valid_model[q][p-1]) && ($urandom_range(0, 4) != 0);
+        sq_page_model[q][p] = x.line >> 6;
+        sq_lo_model[q][p] = (a < b) ? a : b;
+        sq_hi_model[q][p] = (a < b) ? b : a;
+      end
+      drive_records(q);
     end
     sq_sig_valid <= '1;
     next_age = next_age + 2;
@@ -1120,6 +1174,45 @@ module tb_tlb #(
     end
   endtask
 
+  // a load of va and one older store with the signature bit of its line, record 0 on the line's
+  // page or the next one and record 1 (when valid) on the line's page, each with the line range given
+  task automatic record_case(u64 va, bit other0, int lo0, int hi0, bit valid1, int lo1, int hi1, bit many,
+                             bit expect_park);
+    bit [AGE_W-1:0] store_age = new_age();
+    bit [AGE_W-1:0] load_age = new_age();
+    xlate_t x = ref_translate(va, 0);
+    int seen_before;
+    sq_age_model[0] = store_age;
+    sq_sig_model[0] = '0;
+    sq_sig_model[0][ref_sig(x.line)] = 1;
+    sq_many_model[0] = many;
+    sq_page_valid_model[0][0] = 1;
+    sq_page_model[0][0] = (x.line >> 6) ^ u64'(other0);
+    sq_lo_model[0][0] = lo0;
+    sq_hi_model[0][0] = hi0;
+    for (int p = 1; p < SQ_PAGES; p++) begin
+      sq_page_valid_model[0][p] = valid1 && p == 1;
+      sq_page_model[0][p] = x.line >> 6;
+      sq_lo_model[0][p] = lo1;
+      sq_hi_model[0][p] = hi1;
+    end
+    drive_records(0);
+    sq_sig_age[0+:AGE_W] <= store_age;
+    sq_sig[0+:SIG_W] <= sq_sig_model[0];
+    sq_sig_valid <= 1;
+    step(2);
+    void'(push_load(load_age, `DVL_REQ_LINE, va));
+    seen_before = loads_done;
+    step(60);
+    if (expect_park && loads_done != seen_before)
+      fail($sformatf("load of line %h went out past an older store whose records hold it", x.line));
+    else if (!expect_park && loads_done == seen_before)
+      fail($sformatf("load of line %h waits on an older store whose records miss it", x.line));
+    else if (expect_park) park_sig_seen++;
+    sq_sig_valid <= 0;
+    wait_quiet();
+  endtask
+
   task automatic park_cases();
     u64 vpn = 64'h4567_0;
     bit [AGE_W-1:0] age;
@@ -1158,6 +1251,13 @@ module tb_tlb #(
       sq_age_model[0] = store_age;
       sq_sig_model[0] = '0;
       sq_sig_model[0][idx] = 1;
+      sq_many_model[0] = 0;
+      sq_page_valid_model[0][0] = 1;
+      sq_page_model[0][0] = x.line >> 6;
+      sq_lo_model[0][0] = 0;
+      sq_hi_model[0][0] = 3;
+      for (int p = 1; p < SQ_PAGES; p++) sq_page_valid_model[0][p] = 0;
+      drive_records(0);
       sq_sig_age[0+:AGE_W] <= store_age;
       sq_sig[0+:SIG_W] <= sq_sig_model[0];
       sq_sig_valid <= 1;
@@ -1169,6 +1269,16 @@ module tb_tlb #(
       else park_sig_seen++;
       sq_sig_valid <= 0;
       wait_quiet();
+
+      // the same signature bit with records around the line's page: a park is expected only
+      // where a record holds the line, or the store is marked many
+      record_case((vpn + 2) << 12, 1, 0, 63, 0, 0, 0, 0, 0);
+      record_case((vpn + 2) << 12, 0, 1, 3, 0, 0, 0, 0, 0);
+      record_case((vpn + 2) << 12, 1, 0, 63, 1, 1, 63, 0, 0);
+      record_case((vpn + 2) << 12, 1, 0, 63, 1, 0, 0, 0, 1);
+      record_case((vpn + 2) << 12, 1, 0, 63, 0, 0, 0, 1, 1);
+      sq_many_model[0] = 0;
+      drive_records(0);
     end
   endtask
 
@@ -1526,6 +1636,10 @@ module tb_tlb #(
     $display("[tb] %0d non-idempotent requests", ni_seen);
     if (ni_seen == 0) fail("no non-idempotent request seen");
     $display("[tb] %0d pass-2 lines took the held page of their op", held_lines);
+    $display("[tb] %0d loads parked on a store signature, %0d lines went out past a signature hit outside the records",
+             park_sig_seen, range_pass_seen);
+    if (park_sig_seen < 2) fail("a load that should park on a store went out");
+    if (range_pass_seen == 0) fail("no load line went out past a signature hit outside the records");
     if (held_lines == 0) fail("no pass-2 line took a held page");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
