@@ -165,12 +165,14 @@ Channels
    * - ``p1_*``
      - tlb to opq
      - one result per pass-1 request, in order: fault and cause, first
-       element and its segment (``p1_seg``), the active byte range and the
-       signature bit of the physical line
-   * - ``sq_sig_*``
+       element and its segment (``p1_seg``), the active byte range, the
+       signature bit of the physical line and the physical line itself
+       (``p1_pa_line``)
+   * - ``sq_sig_*``, ``sq_page*``, ``sq_many``
      - opq to tlb
-     - per store queue entry: valid (pass 1 done, not completed), age and
-       physical-line signature
+     - per store queue entry: valid (pass 1 done, not completed), age,
+       physical-line signature, page records and the many flag (see
+       `Store pass-1 record`_)
    * - ``sp_*``
      - tlb to stb
      - valid/ready pass-2 lines in order: LIVE with the physical line,
@@ -704,6 +706,15 @@ and for indexed ops.
        first and last element
    * - ``sq_sig``
      - the signature bit of every live request before the first fault
+   * - ``sq_page_valid``, ``sq_page``
+     - the physical page of the first live request in record 0, and of the
+       first live request on another page in record 1
+   * - ``sq_page_lo``, ``sq_page_hi``
+     - per record, the lowest and the highest line index within the page
+       (physical address bits 11 to 6) of the live requests on its page
+   * - ``sq_many``
+     - set by a live request on a page that neither record holds while
+       both are in use
    * - ``sq_fault``, ``sq_cause``, ``sq_tval``
      - the first FAULT result. Later results of the op are ignored
    * - ``sq_kseg``
@@ -714,12 +725,37 @@ and for indexed ops.
 
 A result whose ``p1_seg`` is not below evl is the END of a pass and carries
 no line. Pass 2 of a store that faulted in pass 1 runs up to ``sq_kseg``.
+A new store clears the page records and ``sq_many`` of its entry, and like
+the signature they are used only while the entry is valid with its pass 1
+done.
+
+Every load line is checked in T2 of the TLB load port against each store
+that is older, valid and done with pass 1. The line waits for the store,
+parked until the store completes, when both of these hold:
+
+* the store's signature has the bit of the line, the line number folded by
+  XOR into ``SIG_IDX_W`` bits;
+* the store is marked many, or one of its page records has the line's
+  physical page and a line range that holds the line's index.
+
+A unit-stride, whole-register, mask or unit-stride segment store spans at
+most 2 KB in every build, and therefore at most two 4 KB pages. Its records
+hold exactly its range of lines, so a load line waits on it only when the
+line lies between the store's first and last line. A strided or indexed
+store within two pages is checked by its signature inside its line ranges,
+and one that meets a third page by its signature alone. In Bare mode the
+physical page is the virtual page.
+
+The load port compares the PPN it selects for the line with every record in
+parallel with the signature lookup, and the line index with every range
+from registers. Only an AND with the signature bit and an OR over the
+records of a store follow, ahead of the park decision.
 
 The load start gate compares virtual ranges only for unit-stride,
 fault-only-first, whole-register and mask loads (``lq_known``). Their range
 runs from rs1 + vstart x NF x EB to rs1 + evl x NF x EB, formed once at
 decode by a shift-add. Strided and indexed loads take no range and rely on
-the signature check in the TLB, which every load request passes.
+the store check in the TLB, which every load request passes.
 
 Store buffer
 ------------

@@ -146,7 +146,10 @@ assert that every load slot, store request and write-back item names the
 segment and field of its first flat element (``seg`` x (nf + 1) +
 ``field`` = ``elem``), the ldal checker checks the steps of the segment
 deinterleave against flat positions, and the opq checker checks that the
-pass-1 fault segment holds the faulting element.
+pass-1 fault segment holds the faulting element and that every live pass-1
+line lands in the page records of its store. The TLB checker asserts that no
+LIVE load line leaves T2 while an older store's signature and page records
+both hold it, and that a line parks on a store only inside its records.
 
 Store transactions
 ~~~~~~~~~~~~~~~~~~
@@ -507,7 +510,8 @@ reported but do not fail the target.
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
        a superpage over resident 4 KB entries, permissions, Bare mode,
        attribute regions and split superpages, flush and cancel of parked
-       requests, signature parking, walk-slot waiters released oldest first,
+       requests, signature parking inside and outside the page records of
+       the stores, walk-slot waiters released oldest first,
        fills over entries that a lookup hits in the same cycle, and pass-2
        lines of contiguous stores that take the held page of their op after
        it has left the array, with a flush of younger ages held over the
