@@ -194,7 +194,15 @@ Channels
      - valid/ready completion of the oldest store, with an AXI error or
        pass-2 fault (cause, vstart and tval are zero unless it traps). opq adds a pass-1 fault.
        A completion without an AXI error is offered in the cycle it is
-       found, and one with an AXI error from the cycle after its response
+       found, and one with an AXI error from the cycle after its response,
+       in both cases once no row request of the store is held at port A or D
+   * - ``st_stop_*``
+     - stb to agen
+     - pulse, one cycle after a write error response or a FAULT line of
+       the oldest store, with its age. agen stops generating the store
+   * - ``st_read_*``
+     - agen to stb
+     - a store's row request held at port A, and the age of its store
    * - ``st_wdone_*``
      - stb to trk
      - pulse on every store write response handshake, with the page of
@@ -382,8 +390,10 @@ Every op ends with exactly one last slot. The last run of the op carries the
 last flag. An op with no active element sends an END slot with ``elem``
 equal to its evl in flat elements. A load stopped by a translation fault, a
 fault cancellation or a flush sends an END slot (dead after a flush) if its
-last slot is not yet out. Translation prefetch is used only by the line
-walker.
+last slot is not yet out. A store stopped by ``st_stop_*`` ends the same way
+with an END request, which stb drops, and from the pulse on neither
+generator requests a mask or index row of it. Translation prefetch is used
+only by the line walker.
 
 The tlb forgets a fault or cancellation once its pulse has passed, so agen
 applies the pulse to every request of the load it still holds. Groups of
@@ -773,10 +783,16 @@ in the cycle of its last response when it has transactions. It completes
 with the fault of its FAULT line if it had one. A write response with an
 error completes the store at once with cause 7 and the vstart and tval of
 the failing transaction, and everything of the store still in the unit is
-dropped, as it is when a flush squashes the store. Port D responses still
-due for a dropped store are dropped by count. A row is requested only while
-the responses still due and those being dropped fit their count, because
-lane latency has no bound and repeated purges could otherwise wrap it.
+dropped, as it is when a flush squashes the store. A write error or a FAULT
+line also stops agen from the next cycle on, which is no later than the
+first cycle the completion can be offered in. Because the issue logic may
+reuse the registers of a completed store, the completion then waits while a
+row request of the store is still held at port A or D, so no row of the
+store is requested in or after the cycle of its completion handshake. Port D
+responses still due for a dropped store are dropped by count. A row is
+requested only while the responses still due and those being dropped fit
+their count, because lane latency has no bound and repeated purges could
+otherwise wrap it.
 
 ``st_aw_valid`` needs the store committed and oldest and no transaction
 outstanding. Beats go from the row window or the transaction buffer to the
@@ -993,6 +1009,8 @@ The unit keeps the store and its write in these registers.
      - a completion waiting on ``st_cpl_*``
    * - ``stop_*``
      - the completed store whose later lines are dropped
+   * - ``gen_stop_*``
+     - the stop pulse to agen
 
 A failing transaction reports the element of its first active byte for a
 burst, the segment (element) of the entry that started it for an element

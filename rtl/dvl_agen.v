@@ -108,6 +108,10 @@ module dvl_agen #(
     streq_emap,
     streq_seg,
     streq_field,
+    st_stop_valid,
+    st_stop_age,
+    st_read_valid,
+    st_read_age,
 
     m_lrda_valid,
     m_lrda_ready,
@@ -215,6 +219,12 @@ module dvl_agen #(
   output [VL_W-1:0] streq_seg;
   output [2:0] streq_field;
 
+  // early end of a store, and its row read still held at port a
+  input st_stop_valid;
+  input [AGE_W-1:0] st_stop_age;
+  output st_read_valid;
+  output [AGE_W-1:0] st_read_age;
+
   // lane port a
   output m_lrda_valid;
   input m_lrda_ready;
@@ -250,6 +260,7 @@ module dvl_agen #(
   wire ld_mrd_ready;
   wire [PREG_W-1:0] ld_mrd_preg;
   wire [ROW_W-1:0] ld_mrd_row;
+  wire [AGE_W-1:0] ld_mrd_age;
   wire ld_mrsp_valid;
   wire [MCNT_W-1:0] ld_mask_held;
   wire ld_line_op_ready;
@@ -333,6 +344,7 @@ module dvl_agen #(
       .mrd_ready(ld_mrd_ready),
       .mrd_preg(ld_mrd_preg),
       .mrd_row(ld_mrd_row),
+      .mrd_age(ld_mrd_age),
       .mrsp_valid(ld_mrsp_valid),
       .mrsp_data(m_lrda_rdata),
       .mask_held(ld_mask_held),
@@ -362,6 +374,7 @@ module dvl_agen #(
   wire                  ld_elem_rd_ready;
   wire [    PREG_W-1:0] ld_elem_rd_preg;
   wire [     ROW_W-1:0] ld_elem_rd_row;
+  wire [     AGE_W-1:0] ld_elem_rd_age;
   wire                  ld_elem_rsp_valid;
   wire [    HELD_W-1:0] ld_elem_held;
   wire                  ld_elem_valid;
@@ -433,6 +446,7 @@ module dvl_agen #(
       .rd_ready(ld_elem_rd_ready),
       .rd_preg(ld_elem_rd_preg),
       .rd_row(ld_elem_rd_row),
+      .rd_age(ld_elem_rd_age),
       .rsp_valid(ld_elem_rsp_valid),
       .rsp_data(m_lrda_rdata),
       .rows_held(ld_elem_held),
@@ -550,11 +564,12 @@ module dvl_agen #(
   assign slot_pl_count = ld_req_count;
   assign slot_pl_vline = ld_req_vaddr[63:6];
 
-  // store generator, pass 2 ending below the first pass-1 fault
+  // store generator, pass 2 ending below the first pass-1 fault or cut short by a stop
   wire st_mrd_valid;
   wire st_mrd_ready;
   wire [PREG_W-1:0] st_mrd_preg;
   wire [ROW_W-1:0] st_mrd_row;
+  wire [AGE_W-1:0] st_mrd_age;
   wire st_mrsp_valid;
   wire [MCNT_W-1:0] st_mask_held;
   wire [ST_TAG_W-1:0] st_req_tag;
@@ -607,8 +622,8 @@ module dvl_agen #(
       .rst(rst),
       .flush_valid(s_flush_valid),
       .flush_age(s_flush_age),
-      .stop_valid(1'b0),
-      .stop_age({AGE_W{1'b0}}),
+      .stop_valid(st_stop_valid),
+      .stop_age(st_stop_age),
       .stop2_valid(1'b0),
       .stop2_age({AGE_W{1'b0}}),
       .op_valid(st_op_valid && st_contig && !st_elem_busy),
@@ -627,6 +642,7 @@ module dvl_agen #(
       .mrd_ready(st_mrd_ready),
       .mrd_preg(st_mrd_preg),
       .mrd_row(st_mrd_row),
+      .mrd_age(st_mrd_age),
       .mrsp_valid(st_mrsp_valid),
       .mrsp_data(m_lrda_rdata),
       .mask_held(st_mask_held),
@@ -656,6 +672,7 @@ module dvl_agen #(
   wire st_elem_rd_ready;
   wire [PREG_W-1:0] st_elem_rd_preg;
   wire [ROW_W-1:0] st_elem_rd_row;
+  wire [AGE_W-1:0] st_elem_rd_age;
   wire st_elem_rsp_valid;
   wire [HELD_W-1:0] st_elem_held;
   wire st_elem_valid;
@@ -703,8 +720,8 @@ module dvl_agen #(
       .rst(rst),
       .flush_valid(s_flush_valid),
       .flush_age(s_flush_age),
-      .stop_valid(1'b0),
-      .stop_age({AGE_W{1'b0}}),
+      .stop_valid(st_stop_valid),
+      .stop_age(st_stop_age),
       .stop2_valid(1'b0),
       .stop2_age({AGE_W{1'b0}}),
       .op_valid(st_op_valid && !st_contig && !st_busy),
@@ -726,6 +743,7 @@ module dvl_agen #(
       .rd_ready(st_elem_rd_ready),
       .rd_preg(st_elem_rd_preg),
       .rd_row(st_elem_rd_row),
+      .rd_age(st_elem_rd_age),
       .rsp_valid(st_elem_rsp_valid),
       .rsp_data(m_lrda_rdata),
       .rows_held(st_elem_held),
@@ -790,6 +808,10 @@ module dvl_agen #(
   assign ld_elem_rd_ready = m_lrda_ready && !grant_store;
   assign st_elem_rd_ready = m_lrda_ready && grant_store;
 
+  // only one store generator holds an op at a time
+  assign st_read_valid = st_rd_valid;
+  assign st_read_age = st_elem_rd_valid ? st_elem_rd_age : st_mrd_age;
+
   always @(posedge clk) begin
     if (rst) begin
       grant_hold_reg  <= 1'b0;
@@ -839,6 +861,7 @@ module dvl_agen #(
 
   wire unused_inputs = &{1'b0, ld_op_emul, ld_op_iemul, ld_req_tag, ld_req_vend, ld_elem_tag, ld_elem_vend,
                          st_op_emul, st_op_iemul, st_req_page_enter, st_elem_dead,
-                         ld_mask_held, st_mask_held, st_req_dead, ld_elem_held, st_elem_held, entry_beat};
+                         ld_mask_held, st_mask_held, st_req_dead, ld_elem_held, st_elem_held, entry_beat,
+                         ld_mrd_age, ld_elem_rd_age};
 
 endmodule

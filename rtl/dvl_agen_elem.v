@@ -55,6 +55,7 @@ module dvl_agen_elem #(
     rd_ready,
     rd_preg,
     rd_row,
+    rd_age,
     rsp_valid,
     rsp_data,
     rows_held,
@@ -114,6 +115,7 @@ module dvl_agen_elem #(
   input rd_ready;
   output [PREG_W-1:0] rd_preg;
   output [ROW_W-1:0] rd_row;
+  output [AGE_W-1:0] rd_age;
   input rsp_valid;
   input [DATA_W-1:0] rsp_data;
   output [HELD_W-1:0] rows_held;
@@ -281,11 +283,13 @@ module dvl_agen_elem #(
   wire mask_need = op_take && !op_vm && !in_end_only;
   wire index_need = op_take && in_indexed && !in_end_only;
   wire seq_done;
+  wire seq_stopped;
 
   wire mask_rd_valid;
   wire mask_rd_ready;
   wire [PREG_W-1:0] mask_rd_preg;
   wire [ROW_W-1:0] mask_rd_row;
+  wire mask_rd_next;
   wire mask_rsp_valid;
   wire mask_head_valid;
   wire [DATA_W-1:0] mask_head;
@@ -309,10 +313,12 @@ module dvl_agen_elem #(
       .next_last(in_mask_last[GROW_W-1:0]),
       .op_take(seq_take),
       .op_done(seq_done),
+      .op_stop(seq_stopped),
       .rd_valid(mask_rd_valid),
       .rd_ready(mask_rd_ready),
       .rd_preg(mask_rd_preg),
       .rd_row(mask_rd_row),
+      .rd_next(mask_rd_next),
       .rsp_valid(mask_rsp_valid),
       .rsp_data(rsp_data),
       .head_valid(mask_head_valid),
@@ -325,6 +331,7 @@ module dvl_agen_elem #(
   wire index_rd_ready;
   wire [PREG_W-1:0] index_rd_preg;
   wire [ROW_W-1:0] index_rd_row;
+  wire index_rd_next;
   wire index_rsp_valid;
   wire index_head_valid;
   wire [DATA_W-1:0] index_head;
@@ -348,10 +355,12 @@ module dvl_agen_elem #(
       .next_last(in_index_last[GROW_W-1:0]),
       .op_take(seq_take),
       .op_done(seq_done),
+      .op_stop(seq_stopped),
       .rd_valid(index_rd_valid),
       .rd_ready(index_rd_ready),
       .rd_preg(index_rd_preg),
       .rd_row(index_rd_row),
+      .rd_next(index_rd_next),
       .rsp_valid(index_rsp_valid),
       .rsp_data(rsp_data),
       .head_valid(index_head_valid),
@@ -365,18 +374,21 @@ module dvl_agen_elem #(
   reg rdq_index_reg;
   reg [PREG_W-1:0] rdq_preg_reg;
   reg [ROW_W-1:0] rdq_row_reg;
+  reg [AGE_W-1:0] rdq_age_reg;
   reg [ORDER_DEPTH-1:0] order_reg;
   reg [ORDER_W-1:0] order_head_reg;
   reg [ORDER_W-1:0] order_tail_reg;
   wire rd_take = rd_valid && rd_ready;
   wire rdq_load = !rdq_valid_reg || rd_take;
   wire pick_index = index_rd_valid;
+  wire pick_next = pick_index ? index_rd_next : mask_rd_next;
 
   assign index_rd_ready = rdq_load;
   assign mask_rd_ready = rdq_load && !pick_index;
   assign rd_valid = rdq_valid_reg;
   assign rd_preg = rdq_preg_reg;
   assign rd_row = rdq_row_reg;
+  assign rd_age = rdq_age_reg;
   assign index_rsp_valid = rsp_valid && order_reg[order_head_reg];
   assign mask_rsp_valid = rsp_valid && !order_reg[order_head_reg];
   assign rows_held = {{HELD_W - MHELD_W{1'b0}}, mask_held} + {{HELD_W - IHELD_W{1'b0}}, index_held};
@@ -431,7 +443,7 @@ module dvl_agen_elem #(
   wire a1_accept;
   wire seq_stop_hit = (stop_valid && stop_age == seq_age_reg) || (stop2_valid && stop2_age == seq_age_reg);
   wire seq_squash = flush_valid && age_younger(seq_age_reg, flush_age);
-  wire seq_kill = seq_stop_reg || (STORE == 0 && (seq_stop_hit || seq_squash));
+  wire seq_kill = seq_stop_reg || seq_stop_hit || (STORE == 0 && seq_squash);
   wire seq_drop = STORE != 0 && seq_valid_reg && (seq_squash || seq_dead_reg);
   wire seq_segment = seq_nf_reg != 3'd0;
   wire [3:0] seq_fields = {1'b0, seq_nf_reg} + 4'd1;
@@ -444,6 +456,7 @@ module dvl_agen_elem #(
   wire seq_short = seq_kill || seq_end_only_reg;
   wire seq_go = seq_valid_reg && !seq_drop && a1_accept && (seq_short || seq_rows_ok);
   assign seq_done = (seq_go && seq_last) || seq_drop;
+  assign seq_stopped = seq_valid_reg && seq_kill;
   assign seq_take = s0_valid_reg && s0_prep_done && (!seq_valid_reg || seq_done);
 
   // a row is popped when the next group starts in the next row
@@ -505,6 +518,11 @@ module dvl_agen_elem #(
         seq_flat_reg  <= seq_flat_reg + N[VL_W-1:0];
       end
     end
+  end
+
+  // a held read names its op, the one in the sequencer or the next
+  always @(posedge clk) begin
+    if (rdq_load) rdq_age_reg <= pick_next ? s0_age_reg : seq_age_reg;
   end
 
   // group contents: presence, mask bits and address operands

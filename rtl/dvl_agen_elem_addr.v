@@ -150,7 +150,7 @@ module dvl_agen_elem_addr #(
 
   wire a2_accept;
   wire a1_flushed = flush_valid && age_younger(a1_age_reg, flush_age);
-  wire a1_stopped = STORE == 0 && ((stop_valid && stop_age == a1_age_reg) || (stop2_valid && stop2_age == a1_age_reg));
+  wire a1_stopped = (stop_valid && stop_age == a1_age_reg) || (stop2_valid && stop2_age == a1_age_reg);
   wire a1_accept = !a1_valid_reg || a2_accept;
   assign grp_ready = a1_accept;
 
@@ -209,7 +209,7 @@ module dvl_agen_elem_addr #(
 
   wire q_room;
   wire a2_flushed = flush_valid && age_younger(a2_age_reg, flush_age);
-  wire a2_stopped = STORE == 0 && ((stop_valid && stop_age == a2_age_reg) || (stop2_valid && stop2_age == a2_age_reg));
+  wire a2_stopped = (stop_valid && stop_age == a2_age_reg) || (stop2_valid && stop2_age == a2_age_reg);
   wire a2_go = a2_valid_reg && q_room;
   assign a2_accept = !a2_valid_reg || a2_go;
 

@@ -51,6 +51,7 @@ module dvl_agen_gen #(
     mrd_ready,
     mrd_preg,
     mrd_row,
+    mrd_age,
     mrsp_valid,
     mrsp_data,
     mask_held,
@@ -108,6 +109,7 @@ module dvl_agen_gen #(
   input mrd_ready;
   output [PREG_W-1:0] mrd_preg;
   output [ROW_W-1:0] mrd_row;
+  output [AGE_W-1:0] mrd_age;
   input mrsp_valid;
   input [DATA_W-1:0] mrsp_data;
   output [MCNT_W-1:0] mask_held;
@@ -336,10 +338,11 @@ module dvl_agen_gen #(
   reg mrd_valid_reg;
   reg [ROW_W-1:0] mrd_row_reg;
   reg [PREG_W-1:0] mrd_preg_reg;
+  reg [AGE_W-1:0] mrd_age_reg;
 
   wire stop_hit = (stop_valid && stop_age == s1_age_reg) || (stop2_valid && stop2_age == s1_age_reg);
   wire s1_squash = flush_valid && age_younger(s1_age_reg, flush_age);
-  wire s1_stop_now = s1_stop_reg || (STORE == 0 && (stop_hit || s1_squash));
+  wire s1_stop_now = s1_stop_reg || stop_hit || (STORE == 0 && s1_squash);
   wire s1_end_mode = s1_end_only_reg || s1_stop_now;
 
   wire [5:0] s1_ofs = s1_addr_reg[5:0];
@@ -434,12 +437,13 @@ module dvl_agen_gen #(
     end
   end
 
-  // mask row reads, at most MROWS buffered or in flight
+  // mask row reads, at most MROWS buffered or in flight, and none once the op is ending
   wire mrd_take = mrd_valid_reg && mrd_ready;
   wire mrsp_drop = mrsp_valid && mdrop_reg != {MCNT_W{1'b0}};
   wire mrsp_keep = mrsp_valid && mdrop_reg == {MCNT_W{1'b0}};
   wire [MCNT_W+1:0] mheld = {2'b00, mbuf_count_reg} + {2'b00, mout_reg} + {2'b00, mdrop_reg};
-  wire mreq_go = mreq_on_reg && s1_valid_reg && !mask_reset && (!mrd_valid_reg || mrd_take) && mheld < MROWS;
+  wire mreq_go = mreq_on_reg && s1_valid_reg && !s1_end_mode && !mask_reset && (!mrd_valid_reg || mrd_take)
+      && mheld < MROWS;
   wire mbuf_pop = s1_go && !s1_end_mode && s1_masked_reg && s1_pop;
 
   always @(posedge clk) begin
@@ -478,6 +482,7 @@ module dvl_agen_gen #(
     if (mreq_go) begin
       mrd_row_reg  <= mreq_row_reg;
       mrd_preg_reg <= s1_v0_reg;
+      mrd_age_reg  <= s1_age_reg;
       mreq_row_reg <= mreq_row_reg + 1'b1;
     end
     if (mbuf_pop) mhead_row_reg <= mhead_row_reg + 1'b1;
@@ -491,6 +496,7 @@ module dvl_agen_gen #(
   assign mrd_valid = mrd_valid_reg;
   assign mrd_row   = mrd_row_reg;
   assign mrd_preg  = mrd_preg_reg;
+  assign mrd_age   = mrd_age_reg;
   assign mask_held = mout_reg + mdrop_reg;
 
   // stage 2: active bytes and element numbering

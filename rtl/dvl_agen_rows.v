@@ -16,11 +16,13 @@ module dvl_agen_rows #(
     next_last,
     op_take,
     op_done,
+    op_stop,
 
     rd_valid,
     rd_ready,
     rd_preg,
     rd_row,
+    rd_next,
     rsp_valid,
     rsp_data,
 
@@ -45,12 +47,14 @@ module dvl_agen_rows #(
   input [GROW_W-1:0] next_last;
   input op_take;
   input op_done;
+  input op_stop;
 
   // row reads
   output rd_valid;
   input rd_ready;
   output [PREG_W-1:0] rd_preg;
   output [ROW_W-1:0] rd_row;
+  output rd_next;
   input rsp_valid;
   input [DATA_W-1:0] rsp_data;
 
@@ -87,7 +91,8 @@ module dvl_agen_rows #(
 
   wire [CNT_W-1:0] space_used = buf_count_reg + flight_reg;
   wire room = space_used < DEPTH[CNT_W-1:0];
-  wire read_cur = cur_on_reg && !op_done;
+  // a stopped op reads no further rows, even while the sequencer still holds it
+  wire read_cur = cur_on_reg && !op_done && !op_stop;
   wire read_next = !cur_on_reg && next_on_reg && !op_take;
   wire [GROW_W-1:0] read_row = read_cur ? cur_row_reg : next_row_reg;
   wire [PREG_W-1:0] read_base = read_cur ? cur_preg_reg : next_preg_reg;
@@ -97,6 +102,7 @@ module dvl_agen_rows #(
   assign rd_valid = !rst && room && (read_cur || read_next);
   assign rd_preg  = read_base + read_reg_index[PREG_W-1:0];
   assign rd_row   = read_row_index[ROW_W-1:0];
+  assign rd_next  = !read_cur;
 
   wire rd_take = rd_valid && rd_ready;
   wire take_cur = rd_take && read_cur;

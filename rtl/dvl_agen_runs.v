@@ -121,11 +121,11 @@ module dvl_agen_runs #(
 
   integer i;
 
-  // a fault or cancellation of a load also stops its queued groups and turns its held request dead
-  function automatic load_stop;
+  // a stop also ends the op's queued groups, and a load's held request turns dead
+  function automatic op_stop;
     input [AGE_W-1:0] age;
     begin
-      load_stop = STORE == 0 && ((stop_valid && stop_age == age) || (stop2_valid && stop2_age == age));
+      op_stop = (stop_valid && stop_age == age) || (stop2_valid && stop2_age == age);
     end
   endfunction
 
@@ -193,7 +193,7 @@ module dvl_agen_runs #(
         q_kill_reg[k] <= in_kill;
       end else begin
         if (flush_valid && age_younger(q_age_reg[k*AGE_W+:AGE_W], flush_age)) q_dead_reg[k] <= 1'b1;
-        if (load_stop(q_age_reg[k*AGE_W+:AGE_W])) q_kill_reg[k] <= 1'b1;
+        if (op_stop(q_age_reg[k*AGE_W+:AGE_W])) q_kill_reg[k] <= 1'b1;
       end
     end
   end
@@ -251,7 +251,7 @@ module dvl_agen_runs #(
   wire b_flushed = flush_valid && age_younger(op_age_now, flush_age);
   wire g_mine = g_valid && (g_start || (!cur_done_reg && (!g_first || head_started_reg)));
   wire b_squash = (cur_dead_reg && !cur_done_reg) || b_flushed || (g_mine && g_dead);
-  wire b_stop = op_live && ((cur_stop_reg && !cur_done_reg) || b_squash || (STORE == 0 && b_stop_hit) || (g_mine && g_kill));
+  wire b_stop = op_live && ((cur_stop_reg && !cur_done_reg) || b_squash || b_stop_hit || (g_mine && g_kill));
 
   wire c_free;
 
@@ -373,7 +373,8 @@ module dvl_agen_runs #(
   wire normal = g_mine && !b_stop && !run_misalign_reg;
 
   // emit: a closed run, the op's final run or end marker, a pending misalign, or the end of a stopped op
-  wire emit_stop = b_stop && STORE == 0;
+  // unless the op is a squashed store
+  wire emit_stop = b_stop && !(STORE != 0 && b_squash);
   wire emit_misalign = op_live && !b_stop && (run_misalign_reg || (normal && start_misalign));
   wire emit_cut = normal && !start_misalign && cut1_found && close_any;
   wire emit_final = normal && !start_misalign && !cut1_found && g_last;
@@ -404,7 +405,7 @@ module dvl_agen_runs #(
         cur_dead_reg <= 1'b0;
       end
       if (op_live && b_flushed) cur_dead_reg <= 1'b1;
-      if (op_live && STORE == 0 && b_stop_hit) cur_stop_reg <= 1'b1;
+      if (op_live && b_stop_hit) cur_stop_reg <= 1'b1;
       if (b_go) begin
         if (b_stop || emit_misalign || (normal && !cut1_found && g_last)) begin
           cur_done_reg <= 1'b1;
@@ -520,7 +521,7 @@ module dvl_agen_runs #(
         c_map_reg <= close_map;
         c_count_reg <= {{COUNT_W - RIDX_W - 1{1'b0}}, {1'b0, close_top} + 1'b1};
       end
-    end else if (c_flushed || load_stop(c_age_reg)) begin
+    end else if (c_flushed || op_stop(c_age_reg)) begin
       c_dead_reg <= 1'b1;
     end
   end
@@ -531,7 +532,7 @@ module dvl_agen_runs #(
   assign req_kind = c_kind_reg;
   assign req_last = c_last_reg;
   // loads read no end address and stores drop squashed requests, so each side leaves out the other's field
-  assign req_dead = STORE == 0 && (c_dead_reg || c_flushed || load_stop(c_age_reg));
+  assign req_dead = STORE == 0 && (c_dead_reg || c_flushed || op_stop(c_age_reg));
   assign req_vaddr = c_vaddr_reg;
   assign req_vend = STORE != 0 ? {c_vaddr_reg[63:6], c_vend_ofs_reg} : 64'd0;
   assign req_elem = c_elem_reg;

@@ -89,6 +89,11 @@ module dvl_stb #(
     st_cpl_vstart,
     st_cpl_tval,
 
+    st_stop_valid,
+    st_stop_age,
+    st_read_valid,
+    st_read_age,
+
     idle
 );
 
@@ -178,6 +183,12 @@ module dvl_stb #(
   output [VL_W-1:0] st_cpl_vstart;
   output [63:0] st_cpl_tval;
 
+  // early end of the store for agen, and agen's row read still held at port a
+  output st_stop_valid;
+  output [AGE_W-1:0] st_stop_age;
+  input st_read_valid;
+  input [AGE_W-1:0] st_read_age;
+
   output idle;
 
   integer i;
@@ -211,6 +222,10 @@ module dvl_stb #(
   // lines of a completed op that reach the unit afterwards are dropped
   reg stop_valid_reg;
   reg [AGE_W-1:0] stop_age_reg;
+
+  // a write error or a pass-2 fault ends the store before agen has sent its last line
+  reg gen_stop_valid_reg;
+  reg [AGE_W-1:0] gen_stop_age_reg;
 
   wire cpl_set;
   wire op_squash = s_flush_valid && op_valid_reg && age_younger(op_age_reg, s_flush_age);
@@ -269,6 +284,10 @@ module dvl_stb #(
   wire op_done = op_end_reg && paths_done && head_ok;
 
   assign cpl_set = b_fail || op_done;
+  wire gen_stop = b_fail || (sp_take && sp_fill == `DVL_FILL_FAULT);
+
+  assign st_stop_valid = gen_stop_valid_reg;
+  assign st_stop_age   = gen_stop_age_reg;
 
   wire cpl_take = cpl_valid_reg && st_cpl_ready;
   wire cpl_trap = b_fail || op_fault_reg;
@@ -282,8 +301,12 @@ module dvl_stb #(
   wire [VL_W-1:0] cpl_vstart = b_fail ? txn_vstart_reg : op_fault_reg ? fault_vstart_reg : {VL_W{1'b0}};
   wire [63:0] cpl_tval = b_fail ? txn_tval_reg : op_fault_reg ? fault_tval_reg : 64'd0;
 
-  assign st_cpl_valid  = cpl_valid_reg || cpl_now;
-  assign st_cpl_age    = cpl_valid_reg ? cpl_age_reg : op_age_reg;
+  // the issue logic may reuse the store's registers once it completes, so the completion waits while
+  // a row read of the store is still held at a lane port
+  assign st_cpl_age = cpl_valid_reg ? cpl_age_reg : op_age_reg;
+  wire cpl_wait = m_lrdd_valid || (st_read_valid && st_read_age == st_cpl_age);
+
+  assign st_cpl_valid  = (cpl_valid_reg || cpl_now) && !cpl_wait;
   assign st_cpl_status = cpl_valid_reg ? cpl_status_reg : cpl_status;
   assign st_cpl_cause  = cpl_valid_reg ? cpl_cause_reg : cpl_cause;
   assign st_cpl_vstart = cpl_valid_reg ? cpl_vstart_reg : cpl_vstart;
@@ -538,6 +561,7 @@ module dvl_stb #(
       txn_valid_reg <= 1'b0;
       cpl_valid_reg <= 1'b0;
       stop_valid_reg <= 1'b0;
+      gen_stop_valid_reg <= 1'b0;
       op_elem_reg <= 1'b0;
     end else begin
       if (sp_take && in_live) op_elem_reg <= in_elem;
@@ -560,12 +584,15 @@ module dvl_stb #(
 
       if (cpl_set) stop_valid_reg <= 1'b1;
       else if (!cpl_valid_reg && (!sth_valid || sth_age != stop_age_reg)) stop_valid_reg <= 1'b0;
+
+      gen_stop_valid_reg <= gen_stop;
     end
   end
 
   // payload registers
   always @(posedge clk) begin
     if (sp_take) op_age_reg <= sp_age;
+    if (gen_stop) gen_stop_age_reg <= b_fail ? op_age_reg : sp_age;
     if (sp_take && sp_fill == `DVL_FILL_FAULT) begin
       fault_cause_reg  <= sp_cause;
       fault_vstart_reg <= sp_seg + {{VL_W - CNT_W{1'b0}}, fault_steps};

@@ -391,6 +391,12 @@ module dvl_top #(
   wire [                 5:0] st_wdone_first;
   wire [                 5:0] st_wdone_last;
 
+  // early end of a store, and its row read held at port a
+  wire                        st_stop_valid;
+  wire [           AGE_W-1:0] st_stop_age;
+  wire                        st_read_valid;
+  wire [           AGE_W-1:0] st_read_age;
+
   // write channel between stb and axi
   wire                        st_aw_valid;
   wire                        st_aw_ready;
@@ -655,6 +661,10 @@ module dvl_top #(
       .streq_emap(streq_emap),
       .streq_seg(streq_seg),
       .streq_field(streq_field),
+      .st_stop_valid(st_stop_valid),
+      .st_stop_age(st_stop_age),
+      .st_read_valid(st_read_valid),
+      .st_read_age(st_read_age),
       .m_lrda_valid(m_lrda_valid),
       .m_lrda_ready(m_lrda_ready),
       .m_lrda_preg(m_lrda_preg),
@@ -1035,6 +1045,10 @@ module dvl_top #(
       .st_cpl_cause(st_cpl_cause),
       .st_cpl_vstart(st_cpl_vstart),
       .st_cpl_tval(st_cpl_tval),
+      .st_stop_valid(st_stop_valid),
+      .st_stop_age(st_stop_age),
+      .st_read_valid(st_read_valid),
+      .st_read_age(st_read_age),
       .idle(stb_idle)
   );
 

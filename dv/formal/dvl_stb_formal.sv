@@ -90,6 +90,8 @@ module dvl_stb_formal #(
   wire [`DVL_CAUSE_W-1:0] st_cpl_cause;
   wire [        VL_W-1:0] st_cpl_vstart;
   wire [            63:0] st_cpl_tval;
+  wire                    st_stop_valid;
+  wire [       AGE_W-1:0] st_stop_age;
   wire                    idle;
 
   dvl_stb #(
@@ -173,6 +175,10 @@ module dvl_stb_formal #(
       .st_cpl_cause(st_cpl_cause),
       .st_cpl_vstart(st_cpl_vstart),
       .st_cpl_tval(st_cpl_tval),
+      .st_stop_valid(st_stop_valid),
+      .st_stop_age(st_stop_age),
+      .st_read_valid(1'b0),
+      .st_read_age({AGE_W{1'b0}}),
       .idle(idle)
   );
 
