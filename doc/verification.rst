@@ -541,6 +541,22 @@ reported but do not fail the target.
        write responses 80 to 140 cycles late, followed by a younger store
        and load and by the resumption. No beat of the prepared transaction
        may reach the port (see `Write checks of the memory`_)
+   * - ``error_rows``
+     - an ordered indexed store at SEW 16 and LMUL 8 over vlmax elements
+       whose write of an element a quarter to half of the way in answers
+       SLVERR, with memory answering after 20 cycles, followed by two small
+       loads and another indexed store, in two rounds. The test logs every
+       cycle of a request on both lane read ports and requires that none
+       names a register of the trapped store from the cycle of its
+       completion handshake on, unless the register has passed to a later
+       op that has started reading. Pass 2 must still have index rows left
+       to read at the trap. With the lanes always ready, the next store's
+       first index row must be requested within 12 cycles more than the
+       same store takes on an idle unit. The regression also runs six
+       rounds with both ports ready in 10% of the cycles and 2-cycle memory
+       (``+LANE_READY=10 +LATENCY=2 +ROUNDS=6``), where the time check is
+       left out and some trapped store must meet a row request still
+       waiting for ready
    * - ``masked_sparse``
      - masked unit-stride stores of every EEW and LMUL 1 to 8 with 3%, 10%
        or 25% of the elements active, one element, the two ends, or
@@ -692,6 +708,9 @@ shipped builds, each against the reference model.
    * - an error response while the next transaction is prepared, with no
        beat of it on the port
      - ``error_next``
+   * - no lane row of a store requested from its trap completion on, and
+       the next store's index rows not held behind the trapped store's
+     - ``error_rows``
    * - W and port D stalls inside a burst, and AWREADY held until WVALID
      - ``burst_stall`` and ``aw_after_w``
    * - a flush of an uncommitted store being prepared, and a reset inside a

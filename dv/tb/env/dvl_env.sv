@@ -595,6 +595,14 @@ class dvl_env;
   // cycles of a burst part-way through in which a port d request waited for ready
   longint d_stall_cycles;
 
+  // every cycle of a lane row request on port a (0) or d (1), kept while log_lane_reads is set
+  bit log_lane_reads;
+  longint lane_read_cycle[$];
+  bit lane_read_port[$];
+  int lane_read_preg[$];
+  int lane_read_row[$];
+  bit lane_read_taken[$];
+
   function new(dvl_cfg cfg, u64_t seed);
     this.cfg = cfg;
     this.seed = seed;
@@ -747,6 +755,14 @@ class dvl_env;
 
   function void add(dvl_op_item item);
     steps.push_back(item);
+  endfunction
+
+  function void log_lane_read(longint cycle, bit port, int preg, int row, bit taken);
+    lane_read_cycle.push_back(cycle);
+    lane_read_port.push_back(port);
+    lane_read_preg.push_back(preg);
+    lane_read_row.push_back(row);
+    lane_read_taken.push_back(taken);
   endfunction
 
   function void log_lane_write(longint cycle, int bytes);

@@ -131,6 +131,10 @@ module dvl_tb_lanes
         env.lanes_epoch = env.reset_epoch;
       end else begin
         // requests
+        if (env.log_lane_reads) begin
+          if (m_lrda_valid) env.log_lane_read(longint'(cycle), 0, int'(m_lrda_preg), int'(m_lrda_row), a_ready_q);
+          if (m_lrdd_valid) env.log_lane_read(longint'(cycle), 1, int'(m_lrdd_preg), int'(m_lrdd_row), d_ready_q);
+        end
         if (m_lrda_valid && a_ready_q) begin
           a_data_q.push_back(read_row(int'(m_lrda_preg), int'(m_lrda_row)));
           a_due_q.push_back(due_after(a_due_q.size() > 0 ? a_due_q[$] : 0, env.knobs.lane_lat_max));

@@ -244,6 +244,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_error_next t = new();
       test = t;
     end
+    "error_rows": begin
+      dvl_test_error_rows t = new();
+      test = t;
+    end
     "whole_vl0": begin
       dvl_test_whole_vl0 t = new();
       test = t;

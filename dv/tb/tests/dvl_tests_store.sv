@@ -1010,3 +1010,231 @@ class dvl_test_burst_load extends dvl_test_store_base;
     if (met * 2 < store_base.size()) env.fail("burst_load: fewer than half of the loads met their store in flight");
   endfunction
 endclass
+
+// an ordered indexed store of sew 16 and lmul 8 whose write of element k, a quarter to half of the way
+// in, answers SLVERR, followed by two small loads and another indexed store, with 20-cycle memory. No
+// lane port may request a row of the trapped store's registers from its completion on. With the lanes
+// always ready, the next indexed store must also read its first index row within STOP_SLACK cycles of
+// the time the same store takes on an idle unit. With +LANE_READY below 100 the lanes stall both ports
+// instead, and some trapped store must meet a row request still waiting for ready
+class dvl_test_error_rows extends dvl_test_store_base;
+  // dead index rows of the trapped store still buffered or due, which the next store waits behind
+  localparam int STOP_SLACK = 12;
+
+  int rounds = 2;
+  int lane_ready = 100;
+  int latency = 20;
+  u64_t control_base[$];
+  u64_t trap_base[$];
+  u64_t next_base[$];
+  int trap_k[$];
+
+  // indices even and below 12 KB; with k >= 0 element k alone touches its line and the two beside it
+  function dvl_op_item index_store(dvl_env env, u64_t window, int vl, int k, output u64_t hit);
+    dvl_op_item item;
+    u64_t indices[$];
+    int error_line;
+    int offset;
+    item = item_of(indexed_op(1, 1, 16, 16, vl, window));
+    item.op.vlmul = 3'd3;
+    error_line = env.rng.range(1, 12 * 1024 / 64 - 2);
+    hit = 0;
+    for (int n = 0; n < vl; n++) begin
+      if (n == k) begin
+        offset = 64 * error_line + 2 * env.rng.range(0, 31);
+        hit = window + u64_t'(offset);
+      end else begin
+        do offset = 2 * env.rng.range(0, 6 * 1024 - 1);
+        while (k >= 0 && offset / 64 >= error_line - 1 && offset / 64 <= error_line + 1);
+      end
+      indices.push_back(u64_t'(offset));
+    end
+    index_data(env, item, 16, indices);
+    store_data(env, item);
+    return item;
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    dvl_uop probe;
+    u64_t window;
+    u64_t hit;
+    u64_t beat_pa;
+    int vlmax;
+    int k;
+    int value;
+    start(env);
+    if ($value$plusargs("LANE_READY=%d", value)) lane_ready = value;
+    if ($value$plusargs("LATENCY=%d", value)) latency = value;
+    if ($value$plusargs("ROUNDS=%d", value)) rounds = value;
+    no_backpressure(env);
+    env.knobs.fixed_latency = latency;
+    env.knobs.lane_rd_ready_pct = lane_ready;
+    env.knobs.lane_lat_max = lane_ready == 100 ? 1 : 8;
+    env.log_lane_reads = 1;
+    probe = indexed_op(1, 1, 16, 16, 0, 0);
+    probe.vlmul = 3'd3;
+    vlmax = dvl_op_util::vlmax(probe, env.cfg.vlen);
+    for (int round = 0; round < rounds; round++) begin
+      // the same shape as the next store, sent to an idle unit
+      add_drain(env);
+      window = new_window();
+      map_range(env, window, window + 64'h3fff);
+      env.add(index_store(env, window, vlmax / 4, -1, hit));
+      control_base.push_back(window);
+
+      window = new_window();
+      map_range(env, window, window + 64'h3fff);
+      k = env.rng.range(vlmax / 4, vlmax / 2 - 1);
+      item = index_store(env, window, vlmax, k, hit);
+      set_error(env, hit, 1, beat_pa);
+      env.add(item);
+      plan_fault(item.op, k);
+      trap_base.push_back(window);
+      trap_k.push_back(k);
+
+      window = new_window();
+      map_range(env, window, window + 64'h3fff);
+      env.add(item_of(unit_op(0, 8, 8, 0, 16, 0, window + 64'h100)));
+      env.add(item_of(unit_op(0, 8, 8, 0, 16, 0, window + 64'h240)));
+      env.add(index_store(env, window, vlmax / 4, -1, hit));
+      next_base.push_back(window);
+    end
+  endfunction
+
+  function bit source_of(dvl_uop op, int preg);
+    if (op.store && preg >= op.vd && preg < op.vd + dvl_op_util::data_regs(op)) return 1;
+    if (dvl_op_util::indexed(op) && preg >= op.vs2 && preg < op.vs2 + dvl_op_util::index_regs(op)) return 1;
+    return !op.vm && preg == op.v0;
+  endfunction
+
+  // the last completion of the store at base, whose op carries the registers it was given
+  function int completion_of(dvl_env env, u64_t base);
+    int found;
+    found = -1;
+    foreach (env.cpl_ops[c]) if (env.cpl_ops[c].store && env.cpl_ops[c].rs1 == base) found = c;
+    return found;
+  endfunction
+
+  function longint dispatch_of(dvl_env env, dvl_uop op);
+    foreach (env.dispatch_ops[d]) if (env.dispatch_ops[d] == op) return env.dispatch_cycles[d];
+    return -1;
+  endfunction
+
+  // the first request of index row 0 of an indexed store from its acceptance on, which no read of its
+  // other rows comes ahead of when it starts at element 0
+  function longint first_index_cycle(dvl_env env, dvl_uop op, longint accepted);
+    foreach (env.lane_read_cycle[n])
+    if (!env.lane_read_port[n] && env.lane_read_preg[n] == op.vs2 && env.lane_read_row[n] == 0 &&
+        env.lane_read_cycle[n] >= accepted)
+      return env.lane_read_cycle[n];
+    return -1;
+  endfunction
+
+  // the issue logic may give the registers to an op accepted after the completion, and a request
+  // belongs to that op once the op has started reading. Every later op with sources is an indexed store
+  function bit owned_later(dvl_env env, int preg, longint after, longint upto);
+    longint first;
+    foreach (env.dispatch_ops[d])
+    if (env.dispatch_cycles[d] > after && source_of(env.dispatch_ops[d], preg)) begin
+      if (!dvl_op_util::indexed(env.dispatch_ops[d])) return 1;
+      first = first_index_cycle(env, env.dispatch_ops[d], env.dispatch_cycles[d]);
+      if (first >= 0 && first <= upto) return 1;
+    end
+    return 0;
+  endfunction
+
+  // cycles from the store's acceptance to its first port a request of index row 0
+  function longint first_index_read(dvl_env env, u64_t base, output longint accepted);
+    int c;
+    dvl_uop op;
+    longint first;
+    accepted = -1;
+    c = completion_of(env, base);
+    if (c < 0) return -1;
+    op = env.cpl_ops[c];
+    accepted = dispatch_of(env, op);
+    first = first_index_cycle(env, op, accepted);
+    return first < 0 ? -1 : first - accepted;
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    dvl_uop op;
+    longint done;
+    longint accepted;
+    longint next_accepted;
+    longint alone;
+    longint after_trap;
+    bit index_seen[int];
+    int index;
+    int rows_per_reg;
+    int late;
+    int waiting[2];
+    int held;
+    int c;
+    check_exact(env);
+    held = 0;
+    rows_per_reg = env.cfg.vlenb() / env.cfg.row_bytes();
+    foreach (trap_base[r]) begin
+      c = completion_of(env, trap_base[r]);
+      if (c < 0) begin
+        env.fail($sformatf("error_rows: round %0d, the trapped store never completed", r));
+        continue;
+      end
+      op = env.cpl_ops[c];
+      done = env.cpl_cycles[c];
+      if (env.cpl_log[c].status != `DVL_CPL_TRAP || env.cpl_log[c].cause != `DVL_CAUSE_ST_ACCESS)
+        env.fail($sformatf("error_rows: round %0d, the store completed with %s, a store access trap expected", r,
+                           env.cpl_log[c].sprint()));
+
+      // index rows of pass 2, which starts again from row 0, requested before the completion, requests
+      // left waiting for ready just before it, and any request of the store's rows from the completion on
+      index_seen.delete();
+      late = 0;
+      waiting = '{0, 0};
+      foreach (env.lane_read_cycle[n]) begin
+        if (!source_of(op, env.lane_read_preg[n])) continue;
+        if (env.lane_read_cycle[n] >= done - 4 && env.lane_read_cycle[n] < done && !env.lane_read_taken[n])
+          waiting[env.lane_read_port[n]]++;
+        if (env.lane_read_cycle[n] < done) begin
+          index = env.lane_read_preg[n] - op.vs2;
+          if (env.lane_read_port[n] || index < 0 || index >= dvl_op_util::index_regs(op)) continue;
+          if (index == 0 && env.lane_read_row[n] == 0) index_seen.delete();
+          index_seen[index*rows_per_reg+env.lane_read_row[n]] = 1;
+          continue;
+        end
+        if (owned_later(env, env.lane_read_preg[n], done, env.lane_read_cycle[n])) continue;
+        late++;
+        if (late <= 5)
+          env.fail($sformatf("error_rows: round %0d, port %s requests p%0d row %0d in cycle %0d, %0d cycles after the trapped store completed: %s",
+                             r, env.lane_read_port[n] ? "d" : "a", env.lane_read_preg[n], env.lane_read_row[n],
+                             env.lane_read_cycle[n], env.lane_read_cycle[n] - done, op.sprint()));
+      end
+      if (late > 5) env.fail($sformatf("error_rows: round %0d, %0d cycles with such a request in all", r, late));
+
+      // the trap must come while index rows of pass 2 are still unread, or the round shows nothing
+      if (index_seen.size() >= dvl_op_util::index_regs(op) * rows_per_reg)
+        env.fail($sformatf("error_rows: round %0d, pass 2 read every index row before the trap at element %0d", r,
+                           trap_k[r]));
+
+      alone = first_index_read(env, control_base[r], accepted);
+      after_trap = first_index_read(env, next_base[r], next_accepted);
+      if (waiting[0] + waiting[1] > 0) held++;
+      $display("error_rows: round %0d, trap at element %0d in cycle %0d with %0d of %0d index rows read, %0d and %0d cycles of a port a and d request waiting for ready in the 4 cycles before it, %0d with a request from it on; first index row read %0d cycles after acceptance on an idle unit, %0d cycles after acceptance %0d cycles past the trap",
+               r, trap_k[r], done, index_seen.size(), dvl_op_util::index_regs(op) * rows_per_reg, waiting[0], waiting[1], late,
+               alone, after_trap, next_accepted - done);
+      if (alone < 0 || after_trap < 0) begin
+        env.fail($sformatf("error_rows: round %0d, no first index row read of the %s store", r,
+                           alone < 0 ? "idle-unit" : "next"));
+        continue;
+      end
+      if (next_accepted < done)
+        env.fail($sformatf("error_rows: round %0d, the next store ran without being sent again after the trap", r));
+      if (lane_ready == 100 && after_trap > alone + STOP_SLACK)
+        env.fail($sformatf("error_rows: round %0d, the next store read its first index row %0d cycles after acceptance, %0d on an idle unit",
+                           r, after_trap, alone));
+    end
+    if (lane_ready < 100 && held == 0)
+      env.fail("error_rows: no trapped store had a row request waiting for ready just before its completion");
+  endfunction
+endclass
