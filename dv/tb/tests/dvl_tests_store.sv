@@ -1037,6 +1037,47 @@ class dvl_test_scatter_error extends dvl_test_store_base;
       hit = window + indices[k];
     end
     item = item_of(op);
+    index_data(env, item, 16, indices);
+    store_data(env, item);
+    return item;
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item item;
+    u64_t window;
+    u64_t clean;
+    u64_t hit;
+    u64_t beat_pa;
+    int k;
+    start(env);
+    no_backpressure(env);
+    env.knobs.fixed_latency = 20;
+    for (int round = 0; round < rounds; round++) begin
+      window = new_window();
+      clean = new_window();
+      map_range(env, window, window + 64'hffff);
+      map_range(env, clean, clean + 64'hffff);
+      item = scatter(env, window, 1, k, hit);
+      set_error(env, hit, 1, beat_pa);
+      env.add(item);
+      plan_fault(item.op, k);
+      env.add(item_of(unit_op(0, 8, 8, 0, env.rng.range(8, 16), 0, clean + u64_t'(env.rng.range(0, 255)))));
+      env.add(item_of(unit_op(0, 32, 32, 0, env.rng.range(2, 4), 0, clean + u64_t'(4 * env.rng.range(64, 127)))));
+      env.add(scatter(env, clean, 0, k, hit));
+    end
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    check_exact(env);
+    foreach (env.sb.faulted[f])
+      if (env.sb.faulted[f].expected.cause != 5'd7)
+        env.fail($sformatf("scatter_error: the model traps with cause %0d, 7 planned: %s",
+                           env.sb.faulted[f].expected.cause, env.sb.faulted[f].op.sprint()));
+    if (env.b_slverr != rounds)
+      env.fail($sformatf("scatter_error: %0d slverr responses for %0d rounds, one each expected", env.b_slverr,
+                         rounds));
+  endfunction
+endclass
 
 // an ordered indexed store of sew 16 and lmul 8 whose write of element k, a quarter to half of the way
 // in, answers SLVERR, followed by two small loads and another indexed store, with 20-cycle memory. No
@@ -1083,39 +1124,6 @@ class dvl_test_error_rows extends dvl_test_store_base;
 
   virtual function void configure(dvl_env env);
     dvl_op_item item;
-    u64_t window;
-    u64_t clean;
-    u64_t hit;
-    u64_t beat_pa;
-    int k;
-    start(env);
-    no_backpressure(env);
-    env.knobs.fixed_latency = 20;
-    for (int round = 0; round < rounds; round++) begin
-      window = new_window();
-      clean = new_window();
-      map_range(env, window, window + 64'hffff);
-      map_range(env, clean, clean + 64'hffff);
-      item = scatter(env, window, 1, k, hit);
-      set_error(env, hit, 1, beat_pa);
-      env.add(item);
-      plan_fault(item.op, k);
-      env.add(item_of(unit_op(0, 8, 8, 0, env.rng.range(8, 16), 0, clean + u64_t'(env.rng.range(0, 255)))));
-      env.add(item_of(unit_op(0, 32, 32, 0, env.rng.range(2, 4), 0, clean + u64_t'(4 * env.rng.range(64, 127)))));
-      env.add(scatter(env, clean, 0, k, hit));
-    end
-  endfunction
-
-  virtual function void final_check(dvl_env env);
-    check_exact(env);
-    foreach (env.sb.faulted[f])
-      if (env.sb.faulted[f].expected.cause != 5'd7)
-        env.fail($sformatf("scatter_error: the model traps with cause %0d, 7 planned: %s",
-                           env.sb.faulted[f].expected.cause, env.sb.faulted[f].op.sprint()));
-    if (env.b_slverr != rounds)
-      env.fail($sformatf("scatter_error: %0d slverr responses for %0d rounds, one each expected", env.b_slverr,
-                         rounds));
-
     dvl_uop probe;
     u64_t window;
     u64_t hit;
