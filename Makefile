@@ -241,9 +241,11 @@ pnr-budgets:
 	$(PYTHON) syn/pnr/budgets.py --rtl $(RTL) --measure $(PNR_DIR)/measure_$(PNR_CFG) --config $(PNR_CFG) \
 		--out syn/pnr/budgets.tcl
 
+# the flow's yosys netlist alone, because its later steps read the budgets being made
 pnr-measure:
-	$(MAKE) --no-print-directory pnr-flow-synth
-	@mkdir -p $(PNR_DIR)/measure_$(PNR_CFG)
+	@mkdir -p $(PNR_WORK) $(PNR_DIR)/measure_$(PNR_CFG)
+	$(PNR_FLOW) $(PNR_RESULTS)/1_2_yosys.v > $(PNR_WORK)/synth.log 2>&1 \
+		|| { tail -30 $(PNR_WORK)/synth.log; echo "pnr: synthesis failed"; exit 1; }
 	LIBS="$(PNR_LIBS)" NET=$(PNR_RESULTS)/1_2_yosys.v TOP=dvl_$(PNR_UNIT) \
 		OUT=$(PNR_DIR)/measure_$(PNR_CFG)/m_$(PNR_UNIT).txt \
 		$(STA) -no_init -exit syn/pnr/measure.tcl > $(PNR_DIR)/measure_$(PNR_CFG)/$(PNR_UNIT).log 2>&1
