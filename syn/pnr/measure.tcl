@@ -52,12 +52,12 @@ dict for {name ports} [buses $inputs] {
   }
 }
 
-# input to output
-set paths [find_timing_paths -from $inputs -to [all_outputs] -group_path_count 1000000 \
-  -endpoint_path_count 1000 -unique_paths_to_endpoint]
-foreach path $paths {
-  set source [base [get_full_name [get_property $path startpoint]]]
-  set target [base [get_full_name [get_property $path endpoint]]]
-  puts $out "FT $source $target [expr {$period - [get_property $path slack]}]"
+# input to output, the worst path from each input bus to each output bit
+dict for {name ports} [buses $inputs] {
+  set paths [find_timing_paths -from $ports -to [all_outputs] -group_path_count 1000000 -endpoint_path_count 1]
+  foreach path $paths {
+    set target [base [get_full_name [get_property $path endpoint]]]
+    puts $out "FT $name $target [expr {$period - [get_property $path slack]}]"
+  }
 }
 close $out
