@@ -289,7 +289,8 @@ module dvl_stb #(
   assign st_stop_valid = gen_stop_valid_reg;
   assign st_stop_age   = gen_stop_age_reg;
 
-  wire cpl_take = cpl_valid_reg && st_cpl_ready;
+  wire cpl_handshake = st_cpl_valid && st_cpl_ready;
+  wire cpl_take = cpl_valid_reg && cpl_handshake;
   wire cpl_trap = b_fail || op_fault_reg;
 
   // a completion without a write error is offered in the cycle it is found, and registered only
@@ -579,7 +580,7 @@ module dvl_stb #(
       if (aw_take) txn_valid_reg <= 1'b1;
       else if (b_take) txn_valid_reg <= 1'b0;
 
-      if (cpl_set) cpl_valid_reg <= !(cpl_now && st_cpl_ready);
+      if (cpl_set) cpl_valid_reg <= !(cpl_now && cpl_handshake);
       else if (cpl_take) cpl_valid_reg <= 1'b0;
 
       if (cpl_set) stop_valid_reg <= 1'b1;
