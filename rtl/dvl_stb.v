@@ -248,7 +248,9 @@ module dvl_stb #(
   wire in_younger = age_younger(sp_age, sth_age);
   wire wait_in = sth_valid && in_younger && !squash_in && sp_fill != `DVL_FILL_DEAD;
 
-  assign sp_ready = !wait_in && (drop_in || purge || !in_live || path_ready);
+  // A purge leaves the ready alone, because the completion behind it comes from the commit age
+  // through the op queue. A line held in that cycle is dropped in the next by its stop or end.
+  assign sp_ready = !wait_in && (drop_in || !in_live || path_ready);
   wire sp_take = in_pass && sp_ready;
 
   // a pass-2 fault reports the first active element of its request
