@@ -1620,10 +1620,16 @@ not completed. A unit-stride, fault-only-first, whole-register or mask load
 waits while its virtual byte range overlaps the store's range, which spans
 the lowest to the highest active byte below the store's fault point. Strided
 and indexed loads have no range and skip this check. Every line request of
-every load is also compared with a hashed set of the physical lines of each
-such store, and a hit holds that line until the store completes. Both checks
-can hold a load that shares no byte with the store, which costs time and
-does not change the outcome in the table.
+every load is also compared with each such store's record of its physical
+lines: for each of the first two 4 KB pages the store touches, the range from
+its lowest to its highest line there, narrowed by a hashed set of all its
+lines. A hit holds that line until the store completes. A store within two
+pages, which every unit-stride, whole-register, mask and unit-stride segment
+store is, therefore holds no load line outside its own line ranges. A strided
+or indexed store can hold a line inside its ranges that it does not write,
+and one that touches three or more pages can hold any line that hits its
+hashed set. Such a hold costs time and does not change the outcome in the
+table.
 
 Reset
 -----
