@@ -3,38 +3,38 @@
 # for an input and the cycle less it for an output
 set budget_arrival {
   opq {
-    agen_ld_ready 1752
+    agen_ld_ready 1698
     idle 984
-    ld_cpl_age 1112
+    ld_cpl_age 1168
     ld_cpl_cause 1737
-    ld_cpl_ready 2109
-    ld_cpl_status 1508
+    ld_cpl_ready 2131
+    ld_cpl_status 1516
     ld_cpl_tval 1780
-    ld_cpl_valid 1063
+    ld_cpl_valid 1067
     ld_cpl_vl 1657
     ld_cpl_vstart 1737
-    ld_op_age 1261
-    ld_op_base 1904
-    ld_op_eew 1618
-    ld_op_emul 1978
-    ld_op_evl 1318
-    ld_op_ieew 1672
-    ld_op_iemul 2128
-    ld_op_mode 1420
-    ld_op_nf 1136
-    ld_op_stride 1893
-    ld_op_v0 1992
-    ld_op_vd 1977
-    ld_op_vm 1470
-    ld_op_vma 1946
-    ld_op_vs2 1996
-    ld_op_vstart 1132
-    ld_op_vta 1946
-    ld_start 1924
-    m_cpl_age 728
+    ld_op_age 1194
+    ld_op_base 1882
+    ld_op_eew 1594
+    ld_op_emul 1957
+    ld_op_evl 1297
+    ld_op_ieew 1659
+    ld_op_iemul 2110
+    ld_op_mode 1149
+    ld_op_nf 1091
+    ld_op_stride 1872
+    ld_op_v0 1973
+    ld_op_vd 1957
+    ld_op_vm 1162
+    ld_op_vma 1924
+    ld_op_vs2 1977
+    ld_op_vstart 1094
+    ld_op_vta 1939
+    ld_start 1934
+    m_cpl_age 727
     m_cpl_cause 720
     m_cpl_ready 500
-    m_cpl_status 720
+    m_cpl_status 722
     m_cpl_store 720
     m_cpl_tval 720
     m_cpl_valid 726
@@ -44,12 +44,13 @@ set budget_arrival {
     p1_elem 1517
     p1_fault 1460
     p1_last 1460
+    p1_pa_line 1464
     p1_seg 1460
     p1_sig_idx 1459
-    p1_sq 707
-    p1_tval 1462
+    p1_sq 773
+    p1_tval 1544
     p1_va_hi 1460
-    p1_va_lo 1542
+    p1_va_lo 1544
     p1_valid 1370
     rst 500
     s_commit_age 500
@@ -59,7 +60,7 @@ set budget_arrival {
     s_uop_age 500
     s_uop_mop 500
     s_uop_nf 500
-    s_uop_ready 1422
+    s_uop_ready 1397
     s_uop_rs1 500
     s_uop_rs2 500
     s_uop_store 500
@@ -76,158 +77,167 @@ set budget_arrival {
     s_uop_vstart 500
     s_uop_vta 500
     s_uop_width 500
-    sq_sig 645
-    sq_sig_age 845
-    sq_sig_valid 959
-    st_cpl_age 1083
-    st_cpl_cause 1812
-    st_cpl_ready 2264
-    st_cpl_status 1418
-    st_cpl_tval 1827
-    st_cpl_valid 1669
-    st_cpl_vstart 1786
-    st_op_age 1038
+    sq_many 810
+    sq_page 647
+    sq_page_hi 606
+    sq_page_lo 626
+    sq_page_valid 770
+    sq_sig 670
+    sq_sig_age 782
+    sq_sig_valid 895
+    st_cpl_age 1066
+    st_cpl_cause 1790
+    st_cpl_ready 2247
+    st_cpl_status 1410
+    st_cpl_tval 1807
+    st_cpl_valid 1714
+    st_cpl_vstart 1764
+    st_op_age 1036
     st_op_base 1629
-    st_op_eew 1294
+    st_op_eew 1326
     st_op_emul 1894
-    st_op_evl 704
-    st_op_ieew 1422
+    st_op_evl 697
+    st_op_ieew 1416
     st_op_iemul 1894
-    st_op_limit 820
-    st_op_mode 1106
-    st_op_nf 840
-    st_op_pass2 584
-    st_op_ready 2284
-    st_op_sq 1316
+    st_op_limit 813
+    st_op_mode 1069
+    st_op_nf 819
+    st_op_pass2 580
+    st_op_ready 2391
+    st_op_sq 1315
     st_op_stride 1687
-    st_op_v0 1716
-    st_op_valid 865
-    st_op_vm 1053
-    st_op_vs2 1787
-    st_op_vstart 831
-    sth_age 823
-    sth_committed 1268
-    sth_eew 1910
-    sth_emul 1301
-    sth_mode 1910
-    sth_nf 568
-    sth_sq 1529
-    sth_valid 666
-    sth_vhi 882
-    sth_vs3 1407
-    wbq_ready 989
+    st_op_v0 1715
+    st_op_valid 863
+    st_op_vm 1046
+    st_op_vs2 1722
+    st_op_vstart 804
+    sth_age 390
+    sth_committed 696
+    sth_eew 1946
+    sth_emul 1372
+    sth_mode 1946
+    sth_nf 416
+    sth_sq 1517
+    sth_valid 280
+    sth_vhi 923
+    sth_vs3 1475
+    wbq_ready 932
   }
   agen {
-    agen_ld_ready 1752
-    cancel_age 337
-    cancel_valid 368
-    idle 1373
-    ld_fault_age 337
-    ld_fault_valid 368
-    ld_op_age 1261
-    ld_op_base 1904
-    ld_op_eew 1618
-    ld_op_emul 1978
-    ld_op_evl 1318
-    ld_op_ieew 1672
-    ld_op_iemul 2128
-    ld_op_mode 1420
-    ld_op_nf 1136
-    ld_op_stride 1893
-    ld_op_v0 1992
-    ld_op_vm 1470
-    ld_op_vs2 1996
-    ld_op_vstart 1132
-    ld_start 1924
-    ldreq_age 1219
-    ldreq_dead 2074
-    ldreq_kind 1849
-    ldreq_ready 855
-    ldreq_slot 1402
-    ldreq_vaddr 2266
-    ldreq_valid 1586
-    m_lrda_preg 1268
+    agen_ld_ready 1698
+    cancel_age 316
+    cancel_valid 345
+    idle 1338
+    ld_fault_age 317
+    ld_fault_valid 345
+    ld_op_age 1194
+    ld_op_base 1882
+    ld_op_eew 1594
+    ld_op_emul 1957
+    ld_op_evl 1297
+    ld_op_ieew 1659
+    ld_op_iemul 2110
+    ld_op_mode 1149
+    ld_op_nf 1091
+    ld_op_stride 1872
+    ld_op_v0 1973
+    ld_op_vm 1162
+    ld_op_vs2 1977
+    ld_op_vstart 1094
+    ld_start 1934
+    ldreq_age 1303
+    ldreq_dead 2088
+    ldreq_kind 1848
+    ldreq_ready 952
+    ldreq_slot 1404
+    ldreq_vaddr 2282
+    ldreq_valid 1608
+    m_lrda_preg 1184
     m_lrda_rdata 500
     m_lrda_ready 500
-    m_lrda_row 1218
+    m_lrda_row 1171
     m_lrda_rvalid 500
-    m_lrda_valid 923
+    m_lrda_valid 970
     rst 500
     s_flush_age 500
     s_flush_valid 500
-    slot_alloc_ready 630
-    slot_alloc_valid 1590
-    slot_pl_beats 1981
-    slot_pl_count 1810
-    slot_pl_eew 1810
-    slot_pl_elem 1810
-    slot_pl_emap 1298
-    slot_pl_field 1816
-    slot_pl_kind 1762
-    slot_pl_last 1802
-    slot_pl_map 1841
-    slot_pl_ofs 1769
-    slot_pl_seg 1824
-    slot_pl_vline 1769
-    slot_tail 1256
-    st_op_age 1038
+    slot_alloc_ready 642
+    slot_alloc_valid 1661
+    slot_pl_beats 1985
+    slot_pl_count 1845
+    slot_pl_eew 1845
+    slot_pl_elem 1847
+    slot_pl_emap 1286
+    slot_pl_field 1819
+    slot_pl_kind 1769
+    slot_pl_last 1806
+    slot_pl_map 1847
+    slot_pl_ofs 1811
+    slot_pl_seg 1827
+    slot_pl_vline 1811
+    slot_tail 1258
+    st_op_age 1036
     st_op_base 1629
-    st_op_eew 1294
+    st_op_eew 1326
     st_op_emul 1894
-    st_op_evl 704
-    st_op_ieew 1422
+    st_op_evl 697
+    st_op_ieew 1416
     st_op_iemul 1894
-    st_op_limit 820
-    st_op_mode 1106
-    st_op_nf 840
-    st_op_pass2 584
-    st_op_ready 2284
-    st_op_sq 1316
+    st_op_limit 813
+    st_op_mode 1069
+    st_op_nf 819
+    st_op_pass2 580
+    st_op_ready 2391
+    st_op_sq 1315
     st_op_stride 1687
-    st_op_v0 1716
-    st_op_valid 865
-    st_op_vm 1053
-    st_op_vs2 1787
-    st_op_vstart 831
-    streq_age 1185
-    streq_count 1697
-    streq_eew 1697
-    streq_elem 1700
-    streq_emap 1321
-    streq_field 1706
-    streq_kind 1643
-    streq_last 1643
-    streq_map 1700
-    streq_ofs 1703
-    streq_pass2 1643
-    streq_ready 1185
-    streq_seg 1641
-    streq_sq 1643
-    streq_vaddr 1756
-    streq_valid 1345
-    streq_vend 1756
+    st_op_v0 1715
+    st_op_valid 863
+    st_op_vm 1046
+    st_op_vs2 1722
+    st_op_vstart 804
+    st_read_age 779
+    st_read_valid 709
+    st_stop_age 260
+    st_stop_valid 289
+    streq_age 1163
+    streq_count 1678
+    streq_eew 1678
+    streq_elem 1681
+    streq_emap 1326
+    streq_field 1688
+    streq_kind 1622
+    streq_last 1622
+    streq_map 1681
+    streq_ofs 1684
+    streq_pass2 1622
+    streq_ready 1429
+    streq_seg 1638
+    streq_sq 1622
+    streq_vaddr 1739
+    streq_valid 1284
+    streq_vend 1739
   }
   tlb {
-    cancel_age 337
-    cancel_valid 368
+    cancel_age 316
+    cancel_valid 345
     csr_asid 500
     csr_mxr 500
     csr_priv 500
     csr_satp_mode 500
     csr_sum 500
-    idle 1074
-    ld_fault_age 337
-    ld_fault_valid 368
-    ldreq_age 1219
-    ldreq_dead 2074
-    ldreq_kind 1849
-    ldreq_ready 855
-    ldreq_slot 1402
-    ldreq_vaddr 2266
-    ldreq_valid 1586
+    idle 1186
+    ld_fault_age 317
+    ld_fault_valid 345
+    ldreq_age 1303
+    ldreq_dead 2088
+    ldreq_kind 1848
+    ldreq_ready 952
+    ldreq_slot 1404
+    ldreq_vaddr 2282
+    ldreq_valid 1608
     m_ptw_req_id 784
     m_ptw_req_ready 500
-    m_ptw_req_valid 841
+    m_ptw_req_valid 916
     m_ptw_req_vpn 728
     m_ptw_rsp_id 500
     m_ptw_rsp_level 500
@@ -238,18 +248,19 @@ set budget_arrival {
     p1_elem 1517
     p1_fault 1460
     p1_last 1460
+    p1_pa_line 1464
     p1_seg 1460
     p1_sig_idx 1459
-    p1_sq 707
-    p1_tval 1462
+    p1_sq 773
+    p1_tval 1544
     p1_va_hi 1460
-    p1_va_lo 1542
+    p1_va_lo 1544
     p1_valid 1370
     rst 500
     s_apb_paddr 500
     s_apb_penable 500
-    s_apb_prdata 1625
-    s_apb_pready 1469
+    s_apb_prdata 1603
+    s_apb_pready 1457
     s_apb_psel 500
     s_apb_pslverr 500
     s_apb_pwdata 500
@@ -259,61 +270,66 @@ set budget_arrival {
     s_flush_age 500
     s_flush_valid 500
     s_sfence_asid 500
-    s_sfence_ready 1310
+    s_sfence_ready 1301
     s_sfence_rs1_valid 500
     s_sfence_rs2_valid 500
     s_sfence_vaddr 500
     s_sfence_valid 500
-    slot_head 941
-    sp_age 507
+    slot_head 934
+    sp_age 130
     sp_cause 1418
-    sp_count 481
+    sp_count 502
     sp_eew 496
-    sp_elem 522
-    sp_emap 525
-    sp_field 499
-    sp_fill 717
-    sp_last 1313
-    sp_line 1389
-    sp_map 549
-    sp_ni 1387
-    sp_ofs 1217
-    sp_ready 1781
-    sp_seg 919
-    sp_vaddr 625
-    sp_valid 945
-    sq_sig 645
-    sq_sig_age 845
-    sq_sig_valid 959
-    streq_age 1185
-    streq_count 1697
-    streq_eew 1697
-    streq_elem 1700
-    streq_emap 1321
-    streq_field 1706
-    streq_kind 1643
-    streq_last 1643
-    streq_map 1700
-    streq_ofs 1703
-    streq_pass2 1643
-    streq_ready 1185
-    streq_seg 1641
-    streq_sq 1643
-    streq_vaddr 1756
-    streq_valid 1345
-    streq_vend 1756
-    tk_age 870
+    sp_elem 524
+    sp_emap 166
+    sp_field 540
+    sp_fill 168
+    sp_last 1245
+    sp_line 1315
+    sp_map 554
+    sp_ni 1313
+    sp_ofs 1102
+    sp_ready 1145
+    sp_seg 900
+    sp_vaddr 624
+    sp_valid 829
+    sq_many 810
+    sq_page 647
+    sq_page_hi 606
+    sq_page_lo 626
+    sq_page_valid 770
+    sq_sig 670
+    sq_sig_age 782
+    sq_sig_valid 895
+    streq_age 1163
+    streq_count 1678
+    streq_eew 1678
+    streq_elem 1681
+    streq_emap 1326
+    streq_field 1688
+    streq_kind 1622
+    streq_last 1622
+    streq_map 1681
+    streq_ofs 1684
+    streq_pass2 1622
+    streq_ready 1429
+    streq_seg 1638
+    streq_sq 1622
+    streq_vaddr 1739
+    streq_valid 1284
+    streq_vend 1739
+    tk_age 868
     tk_cause 1323
-    tk_fill 1166
+    tk_fill 1162
     tk_line 1323
     tk_ni 1323
-    tk_ready 287
+    tk_ready 285
     tk_slot 1322
-    tk_valid 1113
+    tk_valid 1117
   }
   trk {
-    cancel_age 337
-    cancel_valid 368
+    cancel_age 316
+    cancel_valid 345
     idle 1150
     ld_ar_addr 1253
     ld_ar_id 1285
@@ -332,34 +348,34 @@ set budget_arrival {
     s_commit_valid 500
     s_flush_age 500
     s_flush_valid 500
-    slot_alloc_ready 630
-    slot_alloc_valid 1590
-    slot_head 941
-    slot_pl_beats 1981
-    slot_pl_count 1810
-    slot_pl_eew 1810
-    slot_pl_elem 1810
-    slot_pl_emap 1298
-    slot_pl_field 1816
-    slot_pl_kind 1762
-    slot_pl_last 1802
-    slot_pl_map 1841
-    slot_pl_ofs 1769
-    slot_pl_seg 1824
-    slot_pl_vline 1769
-    slot_tail 1256
+    slot_alloc_ready 642
+    slot_alloc_valid 1661
+    slot_head 934
+    slot_pl_beats 1985
+    slot_pl_count 1845
+    slot_pl_eew 1845
+    slot_pl_elem 1847
+    slot_pl_emap 1286
+    slot_pl_field 1819
+    slot_pl_kind 1769
+    slot_pl_last 1806
+    slot_pl_map 1847
+    slot_pl_ofs 1811
+    slot_pl_seg 1827
+    slot_pl_vline 1811
+    slot_tail 1258
     st_wdone_first 663
     st_wdone_last 613
     st_wdone_page 603
-    st_wdone_valid 1111
-    tk_age 870
+    st_wdone_valid 1088
+    tk_age 868
     tk_cause 1323
-    tk_fill 1166
+    tk_fill 1162
     tk_line 1323
     tk_ni 1323
-    tk_ready 287
+    tk_ready 285
     tk_slot 1322
-    tk_valid 1113
+    tk_valid 1117
     wb_beat 375
     wb_beat_last 838
     wb_cause 1312
@@ -381,29 +397,29 @@ set budget_arrival {
     wb_valid 681
   }
   ldal {
-    cancel_age 337
-    cancel_valid 368
+    cancel_age 316
+    cancel_valid 345
     idle 984
-    ld_cpl_age 1112
+    ld_cpl_age 1168
     ld_cpl_cause 1737
-    ld_cpl_ready 2109
-    ld_cpl_status 1508
+    ld_cpl_ready 2131
+    ld_cpl_status 1516
     ld_cpl_tval 1780
-    ld_cpl_valid 1063
+    ld_cpl_valid 1067
     ld_cpl_vl 1657
     ld_cpl_vstart 1737
-    ld_op_age 1261
-    ld_op_eew 1618
-    ld_op_emul 1978
-    ld_op_evl 1318
-    ld_op_mode 1420
-    ld_op_nf 1136
-    ld_op_vd 1977
-    ld_op_vm 1470
-    ld_op_vma 1946
-    ld_op_vstart 1132
-    ld_op_vta 1946
-    ld_start 1924
+    ld_op_age 1194
+    ld_op_eew 1594
+    ld_op_emul 1957
+    ld_op_evl 1297
+    ld_op_mode 1149
+    ld_op_nf 1091
+    ld_op_vd 1957
+    ld_op_vm 1162
+    ld_op_vma 1924
+    ld_op_vstart 1094
+    ld_op_vta 1939
+    ld_start 1934
     m_lwr_be 720
     m_lwr_data 720
     m_lwr_preg 720
@@ -432,70 +448,74 @@ set budget_arrival {
     wb_pl_vline 1330
     wb_ready 1839
     wb_valid 681
-    wbq_ready 989
+    wbq_ready 932
   }
   stb {
-    idle 1157
+    idle 1099
     m_lrdd_preg 720
     m_lrdd_rdata 500
     m_lrdd_ready 500
     m_lrdd_row 720
     m_lrdd_rvalid 500
-    m_lrdd_valid 725
+    m_lrdd_valid 722
     rst 500
     s_flush_age 500
     s_flush_valid 500
-    sp_age 507
+    sp_age 130
     sp_cause 1418
-    sp_count 481
+    sp_count 502
     sp_eew 496
-    sp_elem 522
-    sp_emap 525
-    sp_field 499
-    sp_fill 717
-    sp_last 1313
-    sp_line 1389
-    sp_map 549
-    sp_ni 1387
-    sp_ofs 1217
-    sp_ready 1781
-    sp_seg 919
-    sp_vaddr 625
-    sp_valid 945
-    st_aw_addr 2041
-    st_aw_len 1772
-    st_aw_ready 1025
-    st_aw_single 1517
-    st_aw_size 1893
-    st_aw_valid 1953
-    st_b_err 534
-    st_b_ready 1352
-    st_b_valid 450
-    st_cpl_age 1083
-    st_cpl_cause 1812
-    st_cpl_ready 2264
-    st_cpl_status 1418
-    st_cpl_tval 1827
-    st_cpl_valid 1669
-    st_cpl_vstart 1786
-    st_w_data 2161
-    st_w_ready 832
-    st_w_strb 2185
-    st_w_valid 1436
+    sp_elem 524
+    sp_emap 166
+    sp_field 540
+    sp_fill 168
+    sp_last 1245
+    sp_line 1315
+    sp_map 554
+    sp_ni 1313
+    sp_ofs 1102
+    sp_ready 1145
+    sp_seg 900
+    sp_vaddr 624
+    sp_valid 829
+    st_aw_addr 2071
+    st_aw_len 1810
+    st_aw_ready 1069
+    st_aw_single 1580
+    st_aw_size 1929
+    st_aw_valid 1928
+    st_b_err 153
+    st_b_ready 1295
+    st_b_valid 127
+    st_cpl_age 1066
+    st_cpl_cause 1790
+    st_cpl_ready 2247
+    st_cpl_status 1410
+    st_cpl_tval 1807
+    st_cpl_valid 1714
+    st_cpl_vstart 1764
+    st_read_age 779
+    st_read_valid 709
+    st_stop_age 260
+    st_stop_valid 289
+    st_w_data 2122
+    st_w_ready 779
+    st_w_strb 2209
+    st_w_valid 1418
     st_wdone_first 663
     st_wdone_last 613
     st_wdone_page 603
-    st_wdone_valid 1111
-    sth_age 823
-    sth_committed 1268
-    sth_eew 1910
-    sth_emul 1301
-    sth_mode 1910
-    sth_nf 568
-    sth_sq 1529
-    sth_valid 666
-    sth_vhi 882
-    sth_vs3 1407
+    st_wdone_valid 1088
+    sth_age 390
+    sth_committed 696
+    sth_eew 1946
+    sth_emul 1372
+    sth_mode 1946
+    sth_nf 416
+    sth_sq 1517
+    sth_valid 280
+    sth_vhi 923
+    sth_vs3 1475
   }
   axi {
     csr_priv 500
@@ -550,19 +570,19 @@ set budget_arrival {
     m_axi_wstrb 720
     m_axi_wvalid 727
     rst 500
-    st_aw_addr 2041
-    st_aw_len 1772
-    st_aw_ready 1025
-    st_aw_single 1517
-    st_aw_size 1893
-    st_aw_valid 1953
-    st_b_err 534
-    st_b_ready 1352
-    st_b_valid 450
-    st_w_data 2161
-    st_w_ready 832
-    st_w_strb 2185
-    st_w_valid 1436
+    st_aw_addr 2071
+    st_aw_len 1810
+    st_aw_ready 1069
+    st_aw_single 1580
+    st_aw_size 1929
+    st_aw_valid 1928
+    st_b_err 153
+    st_b_ready 1295
+    st_b_valid 127
+    st_w_data 2122
+    st_w_ready 779
+    st_w_strb 2209
+    st_w_valid 1418
   }
   top {
     csr_asid 500
