@@ -270,7 +270,7 @@ module dvl_stb_burst #(
   wire alloc = take_new || ni_alloc;
   wire in_take = in_valid && in_ready;
 
-  assign in_ready = !purge && (!lr_valid_reg || lr_done);
+  assign in_ready = !lr_valid_reg || lr_done;
 
   // row requests, every transaction's rows in order
   reg rq_ptr_reg;

@@ -218,7 +218,7 @@ module dvl_stb_elem #(
   wire dr_load = ir_valid_reg && !dr_valid_reg;
   wire ir_leave = dr_load && part_last;
 
-  assign in_ready = !purge && (!ir_valid_reg || ir_leave);
+  assign in_ready = !ir_valid_reg || ir_leave;
   wire in_take = in_valid && in_ready;
 
   // transaction buffers
