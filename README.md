@@ -1,6 +1,6 @@
 # Degu-VLSU
 
-Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, written in Verilog-2005. It takes RVV 1.0 memory micro-ops from the issue logic, reads mask and store data from the lane register files, translates Sv39 and Sv48 addresses with its own TLB and a shared page-table walker, and keeps many cache-line reads in flight on one AXI4 master port. Loads run speculatively ahead of older stores they do not overlap, stores drain in program order after commit, and faults are precise. The server build serves an eight-lane vector unit with a 512-bit port, and the edge build a two-lane unit with a 128-bit port. The interface is specified in `doc/interface.rst`.
+Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, written in Verilog-2005. It takes RVV 1.0 memory micro-ops from the issue logic, reads mask and store data from the lane register files, translates Sv39 and Sv48 addresses with its own TLB and a shared page-table walker, and keeps many cache-line reads in flight on one AXI4 master port. Loads run speculatively ahead of older stores they do not overlap (for strided and indexed stores, as far as line ranges and a hashed set of their lines tell), stores drain in program order after commit, and faults are precise. The server build serves an eight-lane vector unit with a 512-bit port, and the edge build a two-lane unit with a 128-bit port. The interface is specified in `doc/interface.rst`.
 
 ## Block diagram
 
@@ -40,11 +40,11 @@ Built and tested (`make test`):
 - Strided loads and stores with any signed stride, including zero and negative, and indexed loads and stores, ordered and unordered, with index EEW 8 to 64. NADDR element addresses a cycle from adders, index rows read on lane port A, and consecutive elements in one line coalesced into one line request of up to eight elements
 - Segment loads and stores, unit-stride, strided and indexed, with two to eight fields, masked per segment, with vstart and trimmed vl counted in segments. A load segment writes nothing until all its lines have arrived, and a store segment that straddles a line inside its page is written as one two-line transaction
 - Line trackers with replay lists: a request to a line already in flight joins its read. Reads in flight become no-merge at a flush or a fault cancellation, and a store write response makes no-merge only the trackers of the lines it wrote
-- Speculative loads, held only by older stores whose range or physical-line signature they meet; stores held until commit and drained in program order, contiguous stores as bursts of up to a page and other stores as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
+- Speculative loads, held only by older stores whose virtual range they overlap or whose recorded physical lines they meet (a line range on each of the store's first two pages, narrowed by a hashed set of its lines); stores held until commit and drained in program order, contiguous stores as bursts of up to a page and other stores as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
 - Flush by age at every stage, with squashed requests drained as dead fills
 - Sv39 and Sv48 translation with a sectored 4 KB array, a superpage array, concurrent walks joined by page, walk responses in any order, next-page prefetch, one translation per 4 KB page for the pass-2 lines of a contiguous store, permission, canonical and PA_W checks, Bare and M mode
 - SFENCE.VMA by address, ASID, both and global, with invalidate-during-refill, and a whole-TLB flush on a multiple hit
-- Precise page, access (walker and attribute), misaligned and AXI-error faults with vstart and tval, and fault-only-first trimming, for every class including segments, whole-register and mask ops
+- Precise page, access (walker and attribute) and misaligned faults and load AXI errors with vstart and tval, and fault-only-first trimming, for every class including segments, whole-register and mask ops. A store AXI error is precise to the transaction only (known issues)
 - Eight-region attribute table on APB with the C header `sw/dvl_regs.h`, with no-load and no-store access faults and non-idempotent stores written one element per transaction after commit
 - Non-idempotent loads, which wait until their slot is the write-back head and their op is committed, then read one element at a time in element order, never merge, and stop at the first error response
 - AXI4 master from 64 to 512 data bits, every channel registered and tolerant of stalls
@@ -100,13 +100,12 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | 0.2 elements per cycle | 0.239 | `make test`, `make perf` |
 | the same with one element in 16 behind a 40-cycle walk, server | 0.6 elements per cycle | 0.726 on seeds 1 and 2 | `make test`, `make perf` |
 | the same, edge | 0.15 elements per cycle | 0.234 | `make test`, `make perf` |
-| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 0.938 elements per cycle | `make test`, `make perf` |
-| the same, edge | none | 0.235 elements per cycle | `make test`, `make perf` |
-| unit-stride store drain, LMUL=8, server | none | 12.65 bytes per cycle, 19.8% of the port (10.81 before the next store's pass 2 overlapped the last response) | `make test`, `make perf` |
-| the same, edge | none | 3.16 bytes per cycle, 19.8% of the port (2.70 before) | `make test`, `make perf` |
-| unit-stride store drain before the store path revision (one line per write round trip) | none | 0.986 bytes per cycle (server), 0.896 (edge) | `make perf` at the revision's parent |
-| triad, two LMUL=8 unit-stride loads and one LMUL=8 unit-stride store an iteration, server | none | 32.5 bytes per cycle, 94.6 cycles an iteration (31.7 and 97.0 before the overlap, 2.95 and 1,040.9 before the store path revision) | `make test`, `make perf` |
-| the same, edge | none | 9.08 bytes per cycle, 84.6 cycles an iteration (7.94 and 96.7 before the overlap, 2.67 and 287.6 before the revision) | `make test`, `make perf` |
+| the all-hit gathers with an LMUL=1 unit-stride store after every eighth, server | none | 1.000 elements per cycle | `make test`, `make perf` |
+| the same, edge | none | 0.239 elements per cycle | `make test`, `make perf` |
+| unit-stride store drain, LMUL=8, server | none | 12.65 bytes per cycle, 19.8% of the port | `make test`, `make perf` |
+| the same, edge | none | 3.16 bytes per cycle, 19.8% of the port | `make test`, `make perf` |
+| triad, two LMUL=8 unit-stride loads and one LMUL=8 unit-stride store an iteration, server | none | 37.6 bytes per cycle, 81.6 cycles an iteration, at the fixed placement; 37.5 to 37.6 at six random 64 KB-aligned placements in a 1 GB page | `make test`, `make perf` |
+| the same, edge | none | 9.41 bytes per cycle, 81.6 cycles an iteration, at the fixed placement; 9.38 to 9.41 at six random placements | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
