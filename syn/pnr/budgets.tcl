@@ -7,7 +7,7 @@ set budget_arrival {
     idle 984
     ld_cpl_age 1168
     ld_cpl_cause 1737
-    ld_cpl_ready 2131
+    ld_cpl_ready 2135
     ld_cpl_status 1516
     ld_cpl_tval 1780
     ld_cpl_valid 1067
@@ -85,13 +85,13 @@ set budget_arrival {
     sq_sig 670
     sq_sig_age 782
     sq_sig_valid 895
-    st_cpl_age 1066
-    st_cpl_cause 1790
-    st_cpl_ready 2247
-    st_cpl_status 1410
-    st_cpl_tval 1807
-    st_cpl_valid 1714
-    st_cpl_vstart 1764
+    st_cpl_age 1072
+    st_cpl_cause 1735
+    st_cpl_ready 2250
+    st_cpl_status 1354
+    st_cpl_tval 1754
+    st_cpl_valid 1720
+    st_cpl_vstart 1706
     st_op_age 1036
     st_op_base 1629
     st_op_eew 1326
@@ -103,7 +103,7 @@ set budget_arrival {
     st_op_mode 1069
     st_op_nf 819
     st_op_pass2 580
-    st_op_ready 2391
+    st_op_ready 2339
     st_op_sq 1315
     st_op_stride 1687
     st_op_v0 1715
@@ -111,16 +111,16 @@ set budget_arrival {
     st_op_vm 1046
     st_op_vs2 1722
     st_op_vstart 804
-    sth_age 390
-    sth_committed 696
+    sth_age 437
+    sth_committed 1247
     sth_eew 1946
-    sth_emul 1372
+    sth_emul 1379
     sth_mode 1946
-    sth_nf 416
+    sth_nf 406
     sth_sq 1517
-    sth_valid 280
-    sth_vhi 923
-    sth_vs3 1475
+    sth_valid 332
+    sth_vhi 920
+    sth_vs3 1422
     wbq_ready 932
   }
   agen {
@@ -187,7 +187,7 @@ set budget_arrival {
     st_op_mode 1069
     st_op_nf 819
     st_op_pass2 580
-    st_op_ready 2391
+    st_op_ready 2339
     st_op_sq 1315
     st_op_stride 1687
     st_op_v0 1715
@@ -197,7 +197,7 @@ set budget_arrival {
     st_op_vstart 804
     st_read_age 779
     st_read_valid 709
-    st_stop_age 260
+    st_stop_age 259
     st_stop_valid 289
     streq_age 1163
     streq_count 1678
@@ -210,7 +210,7 @@ set budget_arrival {
     streq_map 1681
     streq_ofs 1684
     streq_pass2 1622
-    streq_ready 1429
+    streq_ready 1270
     streq_seg 1638
     streq_sq 1622
     streq_vaddr 1739
@@ -276,23 +276,23 @@ set budget_arrival {
     s_sfence_vaddr 500
     s_sfence_valid 500
     slot_head 934
-    sp_age 130
+    sp_age 131
     sp_cause 1418
-    sp_count 502
-    sp_eew 496
-    sp_elem 524
-    sp_emap 166
-    sp_field 540
-    sp_fill 168
-    sp_last 1245
-    sp_line 1315
-    sp_map 554
-    sp_ni 1313
-    sp_ofs 1102
-    sp_ready 1145
-    sp_seg 900
-    sp_vaddr 624
-    sp_valid 829
+    sp_count 509
+    sp_eew 499
+    sp_elem 518
+    sp_emap 175
+    sp_field 544
+    sp_fill 169
+    sp_last 1244
+    sp_line 1332
+    sp_map 593
+    sp_ni 1330
+    sp_ofs 1128
+    sp_ready 952
+    sp_seg 905
+    sp_vaddr 607
+    sp_valid 881
     sq_many 810
     sq_page 647
     sq_page_hi 606
@@ -312,7 +312,7 @@ set budget_arrival {
     streq_map 1681
     streq_ofs 1684
     streq_pass2 1622
-    streq_ready 1429
+    streq_ready 1270
     streq_seg 1638
     streq_sq 1622
     streq_vaddr 1739
@@ -367,7 +367,7 @@ set budget_arrival {
     st_wdone_first 663
     st_wdone_last 613
     st_wdone_page 603
-    st_wdone_valid 1088
+    st_wdone_valid 1022
     tk_age 868
     tk_cause 1323
     tk_fill 1162
@@ -402,7 +402,7 @@ set budget_arrival {
     idle 984
     ld_cpl_age 1168
     ld_cpl_cause 1737
-    ld_cpl_ready 2131
+    ld_cpl_ready 2135
     ld_cpl_status 1516
     ld_cpl_tval 1780
     ld_cpl_valid 1067
@@ -451,71 +451,71 @@ set budget_arrival {
     wbq_ready 932
   }
   stb {
-    idle 1099
+    idle 1141
     m_lrdd_preg 720
     m_lrdd_rdata 500
     m_lrdd_ready 500
     m_lrdd_row 720
     m_lrdd_rvalid 500
-    m_lrdd_valid 722
+    m_lrdd_valid 726
     rst 500
     s_flush_age 500
     s_flush_valid 500
-    sp_age 130
+    sp_age 131
     sp_cause 1418
-    sp_count 502
-    sp_eew 496
-    sp_elem 524
-    sp_emap 166
-    sp_field 540
-    sp_fill 168
-    sp_last 1245
-    sp_line 1315
-    sp_map 554
-    sp_ni 1313
-    sp_ofs 1102
-    sp_ready 1145
-    sp_seg 900
-    sp_vaddr 624
-    sp_valid 829
-    st_aw_addr 2071
-    st_aw_len 1810
-    st_aw_ready 1069
-    st_aw_single 1580
-    st_aw_size 1929
-    st_aw_valid 1928
-    st_b_err 153
-    st_b_ready 1295
-    st_b_valid 127
-    st_cpl_age 1066
-    st_cpl_cause 1790
-    st_cpl_ready 2247
-    st_cpl_status 1410
-    st_cpl_tval 1807
-    st_cpl_valid 1714
-    st_cpl_vstart 1764
+    sp_count 509
+    sp_eew 499
+    sp_elem 518
+    sp_emap 175
+    sp_field 544
+    sp_fill 169
+    sp_last 1244
+    sp_line 1332
+    sp_map 593
+    sp_ni 1330
+    sp_ofs 1128
+    sp_ready 952
+    sp_seg 905
+    sp_vaddr 607
+    sp_valid 881
+    st_aw_addr 2035
+    st_aw_len 1845
+    st_aw_ready 1066
+    st_aw_single 1539
+    st_aw_size 1886
+    st_aw_valid 1930
+    st_b_err 565
+    st_b_ready 1445
+    st_b_valid 465
+    st_cpl_age 1072
+    st_cpl_cause 1735
+    st_cpl_ready 2250
+    st_cpl_status 1354
+    st_cpl_tval 1754
+    st_cpl_valid 1720
+    st_cpl_vstart 1706
     st_read_age 779
     st_read_valid 709
-    st_stop_age 260
+    st_stop_age 259
     st_stop_valid 289
-    st_w_data 2122
-    st_w_ready 779
-    st_w_strb 2209
-    st_w_valid 1418
+    st_w_data 2115
+    st_w_ready 837
+    st_w_strb 2176
+    st_w_valid 1456
     st_wdone_first 663
     st_wdone_last 613
     st_wdone_page 603
-    st_wdone_valid 1088
-    sth_age 390
-    sth_committed 696
+    st_wdone_valid 1022
+    sth_age 437
+    sth_committed 1247
     sth_eew 1946
-    sth_emul 1372
+    sth_emul 1379
     sth_mode 1946
-    sth_nf 416
+    sth_nf 406
     sth_sq 1517
-    sth_valid 280
-    sth_vhi 923
-    sth_vs3 1475
+    sth_valid 332
+    sth_vhi 920
+    sth_vs3 1422
   }
   axi {
     csr_priv 500
@@ -570,19 +570,19 @@ set budget_arrival {
     m_axi_wstrb 720
     m_axi_wvalid 727
     rst 500
-    st_aw_addr 2071
-    st_aw_len 1810
-    st_aw_ready 1069
-    st_aw_single 1580
-    st_aw_size 1929
-    st_aw_valid 1928
-    st_b_err 153
-    st_b_ready 1295
-    st_b_valid 127
-    st_w_data 2122
-    st_w_ready 779
-    st_w_strb 2209
-    st_w_valid 1418
+    st_aw_addr 2035
+    st_aw_len 1845
+    st_aw_ready 1066
+    st_aw_single 1539
+    st_aw_size 1886
+    st_aw_valid 1930
+    st_b_err 565
+    st_b_ready 1445
+    st_b_valid 465
+    st_w_data 2115
+    st_w_ready 837
+    st_w_strb 2176
+    st_w_valid 1456
   }
   top {
     csr_asid 500
