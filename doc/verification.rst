@@ -2234,8 +2234,9 @@ input to each output. The script follows the named connections of
 ``dvl_top`` through these input-to-output paths, so a net behind a
 combinational path of another unit carries that delay in its E or L. The
 arrival is E plus a share of the time left, 2,500 - E - L, in the ratio of E +
-250 ps to L + 250 ps, so that a registered output keeps room for the wire
-and buffers that placement adds. A port of the top keeps the top's own budget
+250 ps to L + 250 ps, and each side keeps at least 300 ps more than its own
+delay where the time left allows it, so that a registered output keeps room
+for the clock tree, the wire and the buffers that placement adds. A port of the top keeps the top's own budget
 of ``syn/constraints.sdc`` (500 ps outside the unit). The script prints every
 path through a unit that is given less time than it took after synthesis.
 

@@ -63,6 +63,7 @@ def main():
     parser.add_argument("--period", type=float, default=2500.0)
     parser.add_argument("--top-share", type=float, default=0.2)
     parser.add_argument("--floor", type=float, default=250.0)
+    parser.add_argument("--margin", type=float, default=300.0)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -163,6 +164,9 @@ def main():
         # the spare time goes to both sides in proportion to their delays plus a fixed part, so
         # a registered output keeps room for the wire and buffers that placement adds
         share = head + spare * (head + args.floor) / (head + tail + 2 * args.floor)
+        # and each side keeps at least the margin where the spare time allows it
+        if spare >= 2 * args.margin:
+            share = min(max(share, head + args.margin), period - tail - args.margin)
         if net in top_out_nets:
             share = min(share, period - top_outside)
         arrival[net] = share

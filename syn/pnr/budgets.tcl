@@ -7,7 +7,7 @@ set budget_arrival {
     idle 984
     ld_cpl_age 1168
     ld_cpl_cause 1737
-    ld_cpl_ready 2135
+    ld_cpl_ready 2041
     ld_cpl_status 1516
     ld_cpl_tval 1780
     ld_cpl_valid 1067
@@ -87,10 +87,10 @@ set budget_arrival {
     sq_sig_valid 895
     st_cpl_age 1072
     st_cpl_cause 1735
-    st_cpl_ready 2250
+    st_cpl_ready 2121
     st_cpl_status 1354
     st_cpl_tval 1754
-    st_cpl_valid 1720
+    st_cpl_valid 1677
     st_cpl_vstart 1706
     st_op_age 1036
     st_op_base 1629
@@ -125,11 +125,11 @@ set budget_arrival {
   }
   agen {
     agen_ld_ready 1698
-    cancel_age 316
-    cancel_valid 345
+    cancel_age 408
+    cancel_valid 408
     idle 1338
-    ld_fault_age 317
-    ld_fault_valid 345
+    ld_fault_age 408
+    ld_fault_valid 409
     ld_op_age 1194
     ld_op_base 1882
     ld_op_eew 1594
@@ -146,11 +146,11 @@ set budget_arrival {
     ld_op_vstart 1094
     ld_start 1934
     ldreq_age 1303
-    ldreq_dead 2088
+    ldreq_dead 2047
     ldreq_kind 1848
-    ldreq_ready 952
+    ldreq_ready 1011
     ldreq_slot 1404
-    ldreq_vaddr 2282
+    ldreq_vaddr 2093
     ldreq_valid 1608
     m_lrda_preg 1184
     m_lrda_rdata 500
@@ -161,7 +161,7 @@ set budget_arrival {
     rst 500
     s_flush_age 500
     s_flush_valid 500
-    slot_alloc_ready 642
+    slot_alloc_ready 656
     slot_alloc_valid 1661
     slot_pl_beats 1985
     slot_pl_count 1845
@@ -197,8 +197,8 @@ set budget_arrival {
     st_op_vstart 804
     st_read_age 779
     st_read_valid 709
-    st_stop_age 259
-    st_stop_valid 289
+    st_stop_age 408
+    st_stop_valid 407
     streq_age 1163
     streq_count 1678
     streq_eew 1678
@@ -218,22 +218,22 @@ set budget_arrival {
     streq_vend 1739
   }
   tlb {
-    cancel_age 316
-    cancel_valid 345
+    cancel_age 408
+    cancel_valid 408
     csr_asid 500
     csr_mxr 500
     csr_priv 500
     csr_satp_mode 500
     csr_sum 500
     idle 1186
-    ld_fault_age 317
-    ld_fault_valid 345
+    ld_fault_age 408
+    ld_fault_valid 409
     ldreq_age 1303
-    ldreq_dead 2088
+    ldreq_dead 2047
     ldreq_kind 1848
-    ldreq_ready 952
+    ldreq_ready 1011
     ldreq_slot 1404
-    ldreq_vaddr 2282
+    ldreq_vaddr 2093
     ldreq_valid 1608
     m_ptw_req_id 784
     m_ptw_req_ready 500
@@ -323,13 +323,13 @@ set budget_arrival {
     tk_fill 1162
     tk_line 1323
     tk_ni 1323
-    tk_ready 285
+    tk_ready 412
     tk_slot 1322
     tk_valid 1117
   }
   trk {
-    cancel_age 316
-    cancel_valid 345
+    cancel_age 408
+    cancel_valid 408
     idle 1150
     ld_ar_addr 1253
     ld_ar_id 1285
@@ -348,7 +348,7 @@ set budget_arrival {
     s_commit_valid 500
     s_flush_age 500
     s_flush_valid 500
-    slot_alloc_ready 642
+    slot_alloc_ready 656
     slot_alloc_valid 1661
     slot_head 934
     slot_pl_beats 1985
@@ -373,10 +373,10 @@ set budget_arrival {
     tk_fill 1162
     tk_line 1323
     tk_ni 1323
-    tk_ready 285
+    tk_ready 412
     tk_slot 1322
     tk_valid 1117
-    wb_beat 375
+    wb_beat 411
     wb_beat_last 838
     wb_cause 1312
     wb_data 526
@@ -385,24 +385,24 @@ set budget_arrival {
     wb_err_single 710
     wb_fill 434
     wb_pl_count 411
-    wb_pl_elem 403
+    wb_pl_elem 408
     wb_pl_field 938
     wb_pl_kind 965
     wb_pl_last 874
-    wb_pl_map 360
+    wb_pl_map 408
     wb_pl_ofs 434
     wb_pl_seg 1335
     wb_pl_vline 1330
-    wb_ready 1839
+    wb_ready 1816
     wb_valid 681
   }
   ldal {
-    cancel_age 316
-    cancel_valid 345
+    cancel_age 408
+    cancel_valid 408
     idle 984
     ld_cpl_age 1168
     ld_cpl_cause 1737
-    ld_cpl_ready 2135
+    ld_cpl_ready 2041
     ld_cpl_status 1516
     ld_cpl_tval 1780
     ld_cpl_valid 1067
@@ -429,7 +429,7 @@ set budget_arrival {
     rst 500
     s_flush_age 500
     s_flush_valid 500
-    wb_beat 375
+    wb_beat 411
     wb_beat_last 838
     wb_cause 1312
     wb_data 526
@@ -438,15 +438,15 @@ set budget_arrival {
     wb_err_single 710
     wb_fill 434
     wb_pl_count 411
-    wb_pl_elem 403
+    wb_pl_elem 408
     wb_pl_field 938
     wb_pl_kind 965
     wb_pl_last 874
-    wb_pl_map 360
+    wb_pl_map 408
     wb_pl_ofs 434
     wb_pl_seg 1335
     wb_pl_vline 1330
-    wb_ready 1839
+    wb_ready 1816
     wb_valid 681
     wbq_ready 932
   }
@@ -489,18 +489,18 @@ set budget_arrival {
     st_b_valid 465
     st_cpl_age 1072
     st_cpl_cause 1735
-    st_cpl_ready 2250
+    st_cpl_ready 2121
     st_cpl_status 1354
     st_cpl_tval 1754
-    st_cpl_valid 1720
+    st_cpl_valid 1677
     st_cpl_vstart 1706
     st_read_age 779
     st_read_valid 709
-    st_stop_age 259
-    st_stop_valid 289
-    st_w_data 2115
+    st_stop_age 408
+    st_stop_valid 407
+    st_w_data 2107
     st_w_ready 837
-    st_w_strb 2176
+    st_w_strb 2107
     st_w_valid 1456
     st_wdone_first 663
     st_wdone_last 613
@@ -579,9 +579,9 @@ set budget_arrival {
     st_b_err 565
     st_b_ready 1445
     st_b_valid 465
-    st_w_data 2115
+    st_w_data 2107
     st_w_ready 837
-    st_w_strb 2176
+    st_w_strb 2107
     st_w_valid 1456
   }
   top {
