@@ -570,11 +570,11 @@ reported but do not fail the target.
        op that has started reading. Pass 2 must still have index rows left
        to read at the trap. With the lanes always ready, the next store's
        first index row must be requested within 12 cycles more than the
-       same store takes on an idle unit. The regression also runs six
+       same store takes on an idle unit. The regression also runs ten
        rounds with both ports ready in 10% of the cycles and 2-cycle memory
-       (``+LANE_READY=10 +LATENCY=2 +ROUNDS=6``), where the time check is
-       left out and some trapped store must meet a row request still
-       waiting for ready
+       (``+LANE_READY=10 +LATENCY=2 +ROUNDS=10``), where the time check is
+       left out and some row request of a trapped store must still wait
+       for ready after its error response
    * - ``masked_sparse``
      - masked unit-stride stores of every EEW and LMUL 1 to 8 with 3%, 10%
        or 25% of the elements active, one element, the two ends, or

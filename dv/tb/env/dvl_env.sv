@@ -524,6 +524,8 @@ class dvl_env;
   int r_decerr;
   int b_slverr;
   int b_decerr;
+  // cycles of the error responses taken on B
+  longint b_error_cycles[$];
   int r_reordered;
   int r_interleaved;
   int r_held;

@@ -423,6 +423,7 @@ module dvl_tb_axi_mem
     if (bvalid_q && m_axi_bready) begin
       if (b_resp[0] == 2'b10) env.b_slverr++;
       if (b_resp[0] == 2'b11) env.b_decerr++;
+      if (b_resp[0][1]) env.b_error_cycles.push_back(longint'(cycle));
       void'(b_id.pop_front());
       void'(b_resp.pop_front());
       void'(b_due.pop_front());

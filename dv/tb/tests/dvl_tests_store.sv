@@ -1084,7 +1084,7 @@ endclass
 // lane port may request a row of the trapped store's registers from its completion on. With the lanes
 // always ready, the next indexed store must also read its first index row within STOP_SLACK cycles of
 // the time the same store takes on an idle unit. With +LANE_READY below 100 the lanes stall both ports
-// instead, and some trapped store must meet a row request still waiting for ready
+// instead, and some request of a trapped store must still wait for ready after its error response
 class dvl_test_error_rows extends dvl_test_store_base;
   // dead index rows of the trapped store still buffered or due, which the next store waits behind
   localparam int STOP_SLACK = 12;
@@ -1200,14 +1200,15 @@ class dvl_test_error_rows extends dvl_test_store_base;
   endfunction
 
   // the issue logic may give the registers to an op accepted after the completion, and a request
-  // belongs to that op once the op has started reading. Every later op with sources is an indexed store
+  // belongs to that op once the op has started reading. Every later op with sources is an indexed
+  // store, and started_at holds the cycle of each accepted op's first index request
+  longint started_at[$];
+
   function bit owned_later(dvl_env env, int preg, longint after, longint upto);
-    longint first;
     foreach (env.dispatch_ops[d])
     if (env.dispatch_cycles[d] > after && source_of(env.dispatch_ops[d], preg)) begin
       if (!dvl_op_util::indexed(env.dispatch_ops[d])) return 1;
-      first = first_index_cycle(env, env.dispatch_ops[d], env.dispatch_cycles[d]);
-      if (first >= 0 && first <= upto) return 1;
+      if (started_at[d] >= 0 && started_at[d] <= upto) return 1;
     end
     return 0;
   endfunction
@@ -1237,11 +1238,16 @@ class dvl_test_error_rows extends dvl_test_store_base;
     int index;
     int rows_per_reg;
     int late;
+    longint error_at;
     int waiting[2];
-    int held;
+    int held[2];
     int c;
     check_exact(env);
-    held = 0;
+    held = '{0, 0};
+    started_at.delete();
+    foreach (env.dispatch_ops[d])
+      started_at.push_back(dvl_op_util::indexed(env.dispatch_ops[d]) ?
+                           first_index_cycle(env, env.dispatch_ops[d], env.dispatch_cycles[d]) : -1);
     rows_per_reg = env.cfg.vlenb() / env.cfg.row_bytes();
     foreach (trap_base[r]) begin
       c = completion_of(env, trap_base[r]);
@@ -1256,13 +1262,17 @@ class dvl_test_error_rows extends dvl_test_store_base;
                            env.cpl_log[c].sprint()));
 
       // index rows of pass 2, which starts again from row 0, requested before the completion, requests
-      // left waiting for ready just before it, and any request of the store's rows from the completion on
+      // waiting for ready between the error response and the completion, and any request of the store's
+      // rows from the completion on
+      error_at = -1;
+      foreach (env.b_error_cycles[e]) if (env.b_error_cycles[e] <= done) error_at = env.b_error_cycles[e];
+      if (error_at < 0) env.fail($sformatf("error_rows: round %0d, no error response came before the trap", r));
       index_seen.delete();
       late = 0;
       waiting = '{0, 0};
       foreach (env.lane_read_cycle[n]) begin
         if (!source_of(op, env.lane_read_preg[n])) continue;
-        if (env.lane_read_cycle[n] >= done - 4 && env.lane_read_cycle[n] < done && !env.lane_read_taken[n])
+        if (env.lane_read_cycle[n] >= error_at && env.lane_read_cycle[n] < done && !env.lane_read_taken[n])
           waiting[env.lane_read_port[n]]++;
         if (env.lane_read_cycle[n] < done) begin
           index = env.lane_read_preg[n] - op.vs2;
@@ -1287,8 +1297,9 @@ class dvl_test_error_rows extends dvl_test_store_base;
 
       alone = first_index_read(env, control_base[r], accepted);
       after_trap = first_index_read(env, next_base[r], next_accepted);
-      if (waiting[0] + waiting[1] > 0) held++;
-      $display("error_rows: round %0d, trap at element %0d in cycle %0d with %0d of %0d index rows read, %0d and %0d cycles of a port a and d request waiting for ready in the 4 cycles before it, %0d with a request from it on; first index row read %0d cycles after acceptance on an idle unit, %0d cycles after acceptance %0d cycles past the trap",
+      if (waiting[0] > 0) held[0]++;
+      if (waiting[1] > 0) held[1]++;
+      $display("error_rows: round %0d, trap at element %0d in cycle %0d with %0d of %0d index rows read, %0d and %0d cycles of a port a and d request waiting for ready since the error response, %0d with a request from it on; first index row read %0d cycles after acceptance on an idle unit, %0d cycles after acceptance %0d cycles past the trap",
                r, trap_k[r], done, index_seen.size(), dvl_op_util::index_regs(op) * rows_per_reg, waiting[0], waiting[1], late,
                alone, after_trap, next_accepted - done);
       if (alone < 0 || after_trap < 0) begin
@@ -1302,7 +1313,9 @@ class dvl_test_error_rows extends dvl_test_store_base;
         env.fail($sformatf("error_rows: round %0d, the next store read its first index row %0d cycles after acceptance, %0d on an idle unit",
                            r, after_trap, alone));
     end
-    if (lane_ready < 100 && held == 0)
-      env.fail("error_rows: no trapped store had a row request waiting for ready just before its completion");
+    $display("error_rows: %0d trapped stores had a port a and %0d a port d request waiting for ready after the error response",
+             held[0], held[1]);
+    if (lane_ready < 100 && held[0] + held[1] == 0)
+      env.fail("error_rows: no trapped store had a row request waiting for ready after its error response");
   endfunction
 endclass
