@@ -192,7 +192,7 @@ VVP ?= vvp
 PNR_GATE_TB_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: pnr pnr-units pnr-unit pnr-flow pnr-flow-synth pnr-check pnr-sizes pnr-netlist pnr-gate-reset \
-	pnr-gate-flat pnr-gate-test pnr-budgets pnr-measure
+	pnr-gate-flat pnr-gate-test pnr-budgets pnr-measure pnr-recheck
 
 pnr:
 	$(MAKE) --no-print-directory pnr-units
@@ -231,6 +231,18 @@ pnr-check:
 		$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl RUN_LOG_NAME_STEM=7_check > $(PNR_WORK)/check.log 2>&1
 	$(PYTHON) syn/pnr/report.py --work $(PNR_WORK) --design dvl_$(PNR_CFG)_$(PNR_UNIT) \
 		--check $(PNR_WORK)/check.txt --out $(PNR_WORK)/report.txt
+
+# the routed unit timed again with the constraints and budgets as they stand now
+pnr-recheck:
+	@test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr: no routed design in $(PNR_RESULTS)"; exit 1; }
+	cp syn/pnr/constraints.sdc $(PNR_RESULTS)/current.sdc
+	rm -f $(PNR_WORK)/check_current.txt
+	PNR_CHECK_OUT=$(PNR_WORK)/check_current.txt PNR_CHECK_ODB=6_final.odb PNR_CHECK_SDC=current.sdc \
+		$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl RUN_LOG_NAME_STEM=7_check_current \
+		> $(PNR_WORK)/check_current.log 2>&1
+	@cat $(PNR_WORK)/check_current.txt
+	@test "$$(grep -c 'worst slack: [-0-9]' $(PNR_WORK)/check_current.txt)" = 4 || { echo "pnr: slack not reported"; exit 1; }
+	@! grep -q "slack: -" $(PNR_WORK)/check_current.txt || { echo "pnr: negative slack"; exit 1; }
 
 # port budgets of the unit layouts from the delays of the synthesized units; rewrites
 # syn/pnr/budgets.tcl, which is committed
