@@ -120,13 +120,13 @@ The performance rows are measured by `make test`, which fails on a missed target
 | layout of `dvl_agen` and `dvl_trk`, the same | the same | not run to its end | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (174,951 cells, the netlist of the rebuilt store path before the element path's registered open-transaction flags) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (971 cycles), on the same netlist flattened into its Liberty gate functions (a build of about 7 minutes and a run of under a second) | `make pnr-gate-test` |
-| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +138.9 ps (447,386 cells, 61,255 um2 without the two RAMs) | `make synth` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +175.3 ps (453,571 cells, 62,119 um2 without the two RAMs); paths from `rst` +639.9 ps setup and +130.1 ps hold | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-`make synth` of the server build has its worst setup paths from the element path's assembler queue head (`u_stb.u_elem.u_asm.q_head_reg`) to the replicated lane data (`lane_rep_reg`, +138.9 ps). The first run of this design missed by 323.1 ps from the element path's open-transaction register through the whole placement logic of its decide register, the store buffer's intake ready, the TLB store port's stall and the store generator's ready chain (400 endpoints, in `u_agen.u_st` and `u_opq.u_sq`). The intake's ready now depends on registers only (-82.4 ps, into the intake and decide registers), a run is loaded only into an empty decide register (-73.4 ps, into the assembler queue), and where the run meets the open transaction is registered as the run is loaded (+138.9 ps). The run before the store path revision had +227.6 ps. `make elab` finds no memory outside `dvl_ram_1r1w`.
+`make synth` of the server build has its worst setup path from the store queue's head pointer (`u_opq.u_sq.sq_head_reg`) to the element path's segment register (`u_stb.u_elem.ir_seg_reg`, +175.3 ps). Every input, `rst` included, has 500 ps of maximum and 50 ps of minimum input delay and is driven by `BUFx2_ASAP7_75t_R`, every output has 500 ps of output delay and a 3.898 fF load, the values abc is given, and the constraints carry no timing exception. The fanout of `rst` is timed through the buffer tree that abc builds (three loads at the port), without wire capacitance like every other net before placement. Its worst setup path ends at the load queue's tail pointer (`u_opq.u_lq.lq_tail_reg`, +639.9 ps), and its paths to `s_apb_pready`, `s_uop_ready` and `s_sfence_ready` have +1,159.6, +1,387.0 and +1,395.2 ps. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesizes to 174,951 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. The constraints give every port other than the clock 500 ps of maximum and 50 ps of minimum delay from the clock arrival at one register of the unit, which the timer propagates at each corner, and carry no timing exception. Hold is repaired with a 20 ps margin in every unit. `doc/verification.rst` gives the settings, the checks, the sizes of the units and why the port constraints changed.
+The whole x_small build synthesizes to 174,951 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. Every net between two units has one arrival time (`syn/pnr/budgets.tcl`), which is the receiving unit's input delay, while the driving unit gets the rest of the cycle as its output delay, so the two budgets of a path between units add up to 2,500 ps. A receiver assumes that its inputs hold for 50 ps after the clock, and a minimum output delay of -50 ps holds every driver to that. Port delays are taken from the clock arrival at one register of the unit, which the timer propagates at each corner, and the constraints carry no timing exception. `make pnr-budgets` writes the table from the units as the flow synthesizes them: the worst delay from a register to each net, through the combinational paths of other units, and from each net to a register, with the time left shared between the two sides. Hold is repaired with a 20 ps margin in every unit. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 Generic gates of each unit with its submodules (`make pnr-sizes`, Yosys generic gates with the hierarchy kept). The area budget is 30,000 for every unit of the x_small build and 60,000 for the server build's store buffer. Both RAMs of `dvl_trk` are counted as flops.
 
