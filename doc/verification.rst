@@ -2236,7 +2236,10 @@ combinational path of another unit carries that delay in its E or L. The
 arrival is E plus a share of the time left, 2,500 - E - L, in the ratio of E +
 250 ps to L + 250 ps, and each side keeps at least 300 ps more than its own
 delay where the time left allows it, so that a registered output keeps room
-for the clock tree, the wire and the buffers that placement adds. A port of the top keeps the top's own budget
+for the clock tree, the wire and the buffers that placement adds. A
+combinational path through a unit is given its own delay and 150 ps for its
+input and output buffers, taken from the two nets around it where they have
+time to spare. A port of the top keeps the top's own budget
 of ``syn/constraints.sdc`` (500 ps outside the unit). The script prints every
 path through a unit that is given less time than it took after synthesis.
 

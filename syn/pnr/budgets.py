@@ -64,6 +64,7 @@ def main():
     parser.add_argument("--top-share", type=float, default=0.2)
     parser.add_argument("--floor", type=float, default=250.0)
     parser.add_argument("--margin", type=float, default=300.0)
+    parser.add_argument("--through", type=float, default=150.0)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -171,10 +172,33 @@ def main():
             share = min(share, period - top_outside)
         arrival[net] = share
 
+    # A combinational path through a unit also passes an input and an output buffer after
+    # placement, so it gets its delay plus the margin of a feedthrough, taken from both of its
+    # nets where they have time to spare.
+    for _ in range(len(edges) + 1):
+        changed = False
+        for source, target, delay, _unit in edges:
+            if source not in arrival or target not in arrival:
+                continue
+            short = delay + args.through - (arrival[target] - arrival[source])
+            if short <= 0.5:
+                continue
+            if source not in top_in_nets:
+                room = arrival[source] - (early.get(source, 0.0) + args.through)
+                move = min(short / 2 if target not in top_out_nets else short, max(room, 0.0))
+                arrival[source] -= move
+                short -= move
+            if target not in top_out_nets and short > 0:
+                room = period - late.get(target, 0.0) - args.through - arrival[target]
+                arrival[target] += min(short, max(room, 0.0))
+            changed = True
+        if not changed:
+            break
+
     # a combinational path through a unit is given what lies between its two arrivals
     tight = []
     for source, target, delay, unit in edges:
-        if source in arrival and target in arrival and arrival[target] - arrival[source] < delay:
+        if source in arrival and target in arrival and arrival[target] - arrival[source] < delay + args.through:
             tight.append((unit, source, target, delay, arrival[target] - arrival[source]))
 
     lines = [
@@ -203,9 +227,10 @@ def main():
     Path(args.out).write_text("\n".join(lines) + "\n")
 
     for unit, source, target, delay, given in sorted(tight):
-        print(f"budgets: {unit} {source} -> {target} needs {delay:.0f} ps, given {given:.0f} ps")
+        print(f"budgets: {unit} {source} -> {target} needs {delay:.0f} ps and {args.through:.0f} ps for its "
+              f"buffers, given {given:.0f} ps")
     print(f"budgets: {sum(len(connect[u]) for u in UNITS)} unit ports, {len(edges)} paths through units, "
-          f"{len(tight)} given less than their synthesized delay")
+          f"{len(tight)} given less than their synthesized delay and buffers")
 
 
 if __name__ == "__main__":

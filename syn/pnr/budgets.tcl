@@ -3,7 +3,7 @@
 # for an input and the cycle less it for an output
 set budget_arrival {
   opq {
-    agen_ld_ready 1698
+    agen_ld_ready 1595
     idle 984
     ld_cpl_age 1168
     ld_cpl_cause 1737
@@ -30,7 +30,7 @@ set budget_arrival {
     ld_op_vs2 1977
     ld_op_vstart 1094
     ld_op_vta 1939
-    ld_start 1934
+    ld_start 1937
     m_cpl_age 727
     m_cpl_cause 720
     m_cpl_ready 500
@@ -90,7 +90,7 @@ set budget_arrival {
     st_cpl_ready 2121
     st_cpl_status 1354
     st_cpl_tval 1754
-    st_cpl_valid 1677
+    st_cpl_valid 1709
     st_cpl_vstart 1706
     st_op_age 1036
     st_op_base 1629
@@ -112,7 +112,7 @@ set budget_arrival {
     st_op_vs2 1722
     st_op_vstart 804
     sth_age 437
-    sth_committed 1247
+    sth_committed 1216
     sth_eew 1946
     sth_emul 1379
     sth_mode 1946
@@ -124,7 +124,7 @@ set budget_arrival {
     wbq_ready 932
   }
   agen {
-    agen_ld_ready 1698
+    agen_ld_ready 1595
     cancel_age 408
     cancel_valid 408
     idle 1338
@@ -144,12 +144,12 @@ set budget_arrival {
     ld_op_vm 1162
     ld_op_vs2 1977
     ld_op_vstart 1094
-    ld_start 1934
+    ld_start 1937
     ldreq_age 1303
     ldreq_dead 2047
     ldreq_kind 1848
-    ldreq_ready 1011
-    ldreq_slot 1404
+    ldreq_ready 956
+    ldreq_slot 1425
     ldreq_vaddr 2093
     ldreq_valid 1608
     m_lrda_preg 1184
@@ -175,7 +175,7 @@ set budget_arrival {
     slot_pl_ofs 1811
     slot_pl_seg 1827
     slot_pl_vline 1811
-    slot_tail 1258
+    slot_tail 1236
     st_op_age 1036
     st_op_base 1629
     st_op_eew 1326
@@ -231,8 +231,8 @@ set budget_arrival {
     ldreq_age 1303
     ldreq_dead 2047
     ldreq_kind 1848
-    ldreq_ready 1011
-    ldreq_slot 1404
+    ldreq_ready 956
+    ldreq_slot 1425
     ldreq_vaddr 2093
     ldreq_valid 1608
     m_ptw_req_id 784
@@ -363,7 +363,7 @@ set budget_arrival {
     slot_pl_ofs 1811
     slot_pl_seg 1827
     slot_pl_vline 1811
-    slot_tail 1258
+    slot_tail 1236
     st_wdone_first 663
     st_wdone_last 613
     st_wdone_page 603
@@ -419,7 +419,7 @@ set budget_arrival {
     ld_op_vma 1924
     ld_op_vstart 1094
     ld_op_vta 1939
-    ld_start 1934
+    ld_start 1937
     m_lwr_be 720
     m_lwr_data 720
     m_lwr_preg 720
@@ -492,7 +492,7 @@ set budget_arrival {
     st_cpl_ready 2121
     st_cpl_status 1354
     st_cpl_tval 1754
-    st_cpl_valid 1677
+    st_cpl_valid 1709
     st_cpl_vstart 1706
     st_read_age 779
     st_read_valid 709
@@ -507,7 +507,7 @@ set budget_arrival {
     st_wdone_page 603
     st_wdone_valid 1022
     sth_age 437
-    sth_committed 1247
+    sth_committed 1216
     sth_eew 1946
     sth_emul 1379
     sth_mode 1946
