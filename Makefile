@@ -220,6 +220,9 @@ pnr-flow:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(PNR_WORK)
+	@if [ -f $(PNR_RESULTS)/1_2_yosys.sdc ] && [ syn/pnr/budgets.tcl -nt $(PNR_RESULTS)/1_2_yosys.sdc ]; then \
+		echo "pnr: the budgets changed after $(PNR_UNIT) was synthesized, and the flow does not track them;" \
+			"remove $(PNR_WORK)"; exit 1; fi
 	@echo "pnr: $(PNR_UNIT), flow log in $(PNR_WORK)/flow.log"
 	$(PNR_FLOW) > $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; echo "pnr: flow failed"; exit 1; }
 

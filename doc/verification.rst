@@ -2293,39 +2293,14 @@ counts before and after to ``flat_stat.txt``. The flop model is therefore the
 Liberty function of the cell itself, with no hand-written model.
 
 ``make pnr-sizes`` counts the generic gates and flops of every module with
-the hierarchy kept. The counts run below the flow's cells (207,876 for the
-whole top before the park order table, against the flow's 287,797 cells after
-it) and decide what can be laid out here.
+the hierarchy kept, and decides what can be laid out here. The x_small counts
+are 1,046 (``dvl_axi``), 11,948 (``dvl_opq``), 22,043 (``dvl_tlb``), 21,022
+(``dvl_trk``, both RAMs as flops), 19,758 (``dvl_ldal``), 30,300
+(``dvl_agen``) and 27,214 (``dvl_stb``).
 
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - generic gates
-     - layout
-   * - ``dvl_axi``
-     - 1,000
-     - routed, below
-   * - ``dvl_opq``
-     - 11,100
-     - routed, below
-   * - ``dvl_tlb``
-     - 21,000
-     - routed, below
-   * - ``dvl_trk`` (both RAMs as flops)
-     - 21,000
-     - not run to its end
-   * - ``dvl_ldal``
-     - 19,800
-     - routed, below
-   * - ``dvl_agen``
-     - 29,800
-     - not run to its end
-   * - ``dvl_stb``
-     - 27,100
-     - routed, below
-
-Results of the runs so far, each from ``make pnr-unit``:
+Results of the runs with the committed constraints, each from ``make
+pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
+``syn/pnr/budgets.tcl``:
 
 .. list-table::
    :header-rows: 1
@@ -2337,47 +2312,41 @@ Results of the runs so far, each from ``make pnr-unit``:
      - WC setup, hold (ps)
      - BC setup, hold (ps)
      - run time, peak memory
-   * - ``dvl_opq``
-     - 12,524
-     - 13,244
+   * - ``dvl_trk``
+     - 36,003
+     - 35,035
      - 0, 0
-     - +863.8, +41.1
-     - +1,229.2, +44.1
-     - 21 min, 4.8 GB
-   * - ``dvl_tlb``
-     - 21,337
-     - 21,240
-     - 0, 0
-     - +700.5, +53.1
-     - +1,148.8, +48.6
-     - 46 min, 7.8 GB
+     - +145.3, +88.4
+     - +324.2, +16.5
+     - 76 min, 11.6 GB
    * - ``dvl_ldal``
-     - 29,437
-     - 27,699
+     - 28,865
+     - 27,267
      - 0, 0
-     - +489.5, +89.9
-     - +1,030.7, +51.0
-     - 52 min, 8.4 GB
-   * - ``dvl_stb``
-     - 34,292
-     - 32,979
-     - 0, 0
-     - +82.7, +79.2
-     - +1,087.9, +45.2
-     - 69 min, 10.8 GB
+     - +163.2, +85.4
+     - +327.8, +15.8
+     - 45 min, 8.9 GB
    * - ``dvl_axi``
      - 2,417
-     - 2,789
+     - 3,024
      - 0, 0
-     - +1,459.4, +92.2
-     - +1,754.4, +51.3
-     - 7 min, 2.3 GB
-
-Every run above used ``PNR_CORES=4`` and the constraints as they stand, with
-a hold repair margin of 20 ps (``HOLD_SLACK_MARGIN``), and each passed
-``make pnr-check``. The run time is the sum of the flow's steps. The cells
-after routing are the core cells of the routed design, fill and tap cells
-excluded.
+     - +249.0, +87.0
+     - +325.6, +16.6
+     - 6 min, 2.4 GB
+OPQ_ROW
+``dvl_trk`` ran on four threads and the others on five, with a hold repair
+margin of 20 ps (``HOLD_SLACK_MARGIN``). The run time is the sum of the
+flow's steps. The cells after routing are the core cells of the routed
+design, fill and tap cells excluded. ``dvl_trk`` and ``dvl_ldal`` were placed
+and routed with the budgets of the first measurement, which left out the
+slower inputs of paths through a unit and gave some of their ports up to 71
+ps more, and the table gives their timing with the committed budgets. Their
+own runs had +122.3 and +164.2 ps of setup slack at WC. The first run of
+``dvl_axi`` gave its registered output ``st_b_valid`` an arrival of 127 ps
+and missed setup by 13.3 ps behind the clock tree and output buffer, which is
+why each side of a net now keeps 300 ps beyond its own delay.
+``dvl_tlb``, ``dvl_stb`` and ``dvl_agen`` have not been laid out with these
+constraints.
 
 The gate-level checks last ran on the rebuilt store path, before the
 element path's decide register took its registered open-transaction flags.

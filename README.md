@@ -80,6 +80,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
 | `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, 20 to 60 minutes (outside CI) |
 | `make pnr` | layout of the x_small build unit by unit with the OpenROAD flow for ASAP7 at 400 MHz, routed timing at the slow and fast corners, and gate-level runs of the synthesized top (outside CI; needs `FLOW_HOME`, Icarus Verilog and several hours) |
+| `make pnr-budgets`, `make pnr-recheck` | the port budgets of the unit layouts from the flow's synthesized units, written to `syn/pnr/budgets.tcl`, and a routed unit timed again with the committed constraints and budgets (outside CI; needs `FLOW_HOME`) |
 | `make cases` | rebuilds the bare-metal reference programs and reruns them on QEMU to rewrite their expectation files (outside CI; needs `gcc-riscv64-unknown-elf` and `qemu-system-misc`) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test`, the mutant rows of the units named in the Makefile's `MUTANT_UNITS`, `make formal` and `make coverage`.
@@ -109,15 +110,14 @@ The performance rows are measured by `make test`, which fails on a missed target
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
-| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 100.0% of lines (3,216 of 3,217), 99.8% of branches (1,610 of 1,613), 147 of 147 cover points, over 102 runs; three `x_wide` runs of that measurement stopped at the store checker's W progress bound, which was too tight for beats of eight rows and has since been widened for them, so their share is partial | `make coverage` |
+| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.9% of lines (3,256 of 3,259), 99.8% of branches (1,631 of 1,635), 147 of 147 cover points, over 105 runs | `make coverage` |
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 12 of 12: 8 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 10 | `make formal` |
 | store buffer proofs outside CI (two full multi-line transactions with their responses, a burst cut at its page and at 256 beats, the W beat count and a progress bound, and strided, indexed and segment stores) | every proof passes | 7 of 8 before the next store's pass 2 was overlapped with the last response (29 minutes on one job); `dvl_stb_wide_bytes` found no result at depth 13 in 1,800 s and was cut to 12, which has not run to its end, and `dvl_stb_bytes_deep` (depth 12) was added afterwards and has not run | `make formal-deep` |
-| layout of `dvl_opq`, x_small build, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +863.8 ps (WC) and +1,229.2 ps (BC), hold +41.1 ps (WC) and +44.1 ps (BC); 12,524 cells after synthesis, 21 minutes and 4.8 GB on four threads | `make pnr-unit PNR_UNIT=opq` |
-| layout of `dvl_tlb`, the same | the same | routed, 0 violations, setup +700.5 ps and +1,148.8 ps, hold +53.1 ps and +48.6 ps; 21,337 cells, 46 minutes, 7.8 GB | `make pnr-unit PNR_UNIT=tlb` |
-| layout of `dvl_ldal`, the same | the same | routed, 0 violations, setup +489.5 ps and +1,030.7 ps, hold +89.9 ps and +51.0 ps; 29,437 cells, 52 minutes, 8.4 GB | `make pnr-unit PNR_UNIT=ldal` |
-| layout of `dvl_axi`, the same | the same | routed, 0 violations, setup +1,459.4 ps and +1,754.4 ps, hold +92.2 ps and +51.3 ps; 2,417 cells, 7 minutes, 2.3 GB | `make pnr-unit PNR_UNIT=axi` |
-| layout of `dvl_stb`, the same | the same | routed, 0 violations, setup +82.7 ps and +1,087.9 ps, hold +79.2 ps and +45.2 ps; 34,292 cells, 69 minutes, 10.8 GB | `make pnr-unit PNR_UNIT=stb` |
-| layout of `dvl_agen` and `dvl_trk`, the same | the same | not run to its end | `make pnr` |
+| layout of `dvl_trk`, x_small build, ASAP7, with the port budgets of `syn/pnr/budgets.tcl` | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +145.3 ps (WC) and +324.2 ps (BC), hold +88.4 ps (WC) and +16.5 ps (BC); 36,003 cells after synthesis, 76 minutes and 11.6 GB on four threads | `make pnr-unit PNR_UNIT=trk`, timed with the committed budgets by `make pnr-recheck PNR_UNIT=trk` |
+| layout of `dvl_ldal`, the same | the same | routed, 0 violations, setup +163.2 ps and +327.8 ps, hold +85.4 ps and +15.8 ps; 28,865 cells, 45 minutes, 8.9 GB on five threads | `make pnr-unit PNR_UNIT=ldal`, `make pnr-recheck PNR_UNIT=ldal` |
+| layout of `dvl_axi`, the same | the same | routed, 0 violations, setup +249.0 ps and +325.6 ps, hold +87.0 ps and +16.6 ps; 2,417 cells, 6 minutes, 2.4 GB | `make pnr-unit PNR_UNIT=axi`, `make pnr-recheck PNR_UNIT=axi` |
+| layout of `dvl_opq`, the same | the same | OPQ_RESULT | `make pnr-unit PNR_UNIT=opq` |
+| layout of `dvl_tlb`, `dvl_stb` and `dvl_agen`, the same | the same | not run with these budgets | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (174,951 cells, the netlist of the rebuilt store path before the element path's registered open-transaction flags) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (971 cycles), on the same netlist flattened into its Liberty gate functions (a build of about 7 minutes and a run of under a second) | `make pnr-gate-test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +175.3 ps (453,571 cells, 62,119 um2 without the two RAMs); paths from `rst` +639.9 ps setup and +130.1 ps hold | `make synth` |
@@ -145,18 +145,22 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 ## Known issues
 
-Four runs are listed in `dv/tests/known_issues.txt`: `scatter_error` in the server, edge and x_small builds, and `random_faults` 53 in the server build. In each of them port A goes on reading rows of an indexed store's index group after the store has completed with a trap on a write error, which the port checker reports.
+No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- Layout: `dvl_opq`, `dvl_tlb`, `dvl_ldal`, `dvl_stb` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners (`dvl_stb` with +82.7 ps of setup slack at the slow corner). `dvl_agen` and `dvl_trk` have not run to their end, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 7 to 69 minutes each on four threads.
-- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Its worst path runs through the element path's serial pick of NADDR entries in the assembler (+138.9 ps), and the field and segment step of eight elements (`step_fields`) is still a serial chain. The gate-level netlist is one change behind the RTL (the element path's registered open-transaction flags). The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
-- Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction. The 2,000-op server runs `random_mix` 21 and `random_faults` 53 take 341,392 and 429,915 cycles (363,885 and 446,114 before the next store's pass 2 overlapped the last response).
+- Layout with the port budgets of `syn/pnr/budgets.tcl`: `dvl_trk`, `dvl_ldal` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners. LAYOUT_OPQ `dvl_tlb`, `dvl_stb` and `dvl_agen` have not been laid out with these budgets, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 6 to 76 minutes each. `dvl_trk` and `dvl_ldal` ran with the budgets of the first measurement, which gave some of their ports up to 71 ps more, and `make pnr-recheck` times both routed designs again with the committed table (the figures above). The fast corner's hold slack is below the 20 ps repair margin in every unit (+15.8 to +19.0 ps), because the flow repairs hold at the slow corner.
+- The port budgets find two paths across units that do not fit the cycle at the x_small sizes before placement, both through combinational readies: `s_flush_age` through the store buffer's intake ready (`sp_ready`, 537 ps) and the TLB store port's ready (`streq_ready`) into the store generator, about 2,700 ps in all, and `sp_ready` through `streq_ready` (341 ps of the 318 ps it is given). `make pnr-budgets` prints them. They fall on `dvl_stb`, `dvl_tlb` and `dvl_agen`, which have not been laid out with the budgets, and the server build meets 400 MHz in `make synth` with its hierarchy flattened.
+- `dvl_agen` counts 30,300 generic gates in the x_small build (`make pnr-sizes`), 300 over the 30,000 of the area budget, after the stop of a store's generation at an early completion added its age compare and the held-read report.
+- A store AXI error is precise to the transaction, not to the element, which falls short of requirement 3 (elements above the failing one are not written). One BRESP answers a whole burst, so the reported vstart is the first active element of the failing transaction, that transaction may have changed memory, and no later one is issued. The largest transaction is the op's bytes in one 4 KB page and 256 beats for unit-stride, whole-register and mask stores (1 KB in the server build, 256 bytes in the edge build), one line (two for a segment that straddles a line) for strided, indexed and segment stores, and one element for non-idempotent stores, which alone meet the requirement. Transactions one element long would cost every store a write round trip per element.
+- A strided or indexed store can hold a younger load line that lies inside its line range on one of its first two pages and hits its hashed line set without sharing a byte with it, and a store over three or more pages can hold any line that hits the hashed set. No top-level run has a Bare-mode load held by an older store, so the three lines of that branch in `dvl_tlb_ld.v` are the only ones `make coverage` misses in the unit, and the unit TLB testbench alone checks that branch.
+- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Its worst path runs from the store queue's head pointer into the element path's segment register (+175.3 ps), and the field and segment step of eight elements (`step_fields`) is still a serial chain. The gate-level netlist predates the element path's registered open-transaction flags, the store page records and the stop of a store's generation, and `make pnr-gate-reset` and `make pnr-gate-test` were not rerun. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
+- Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction. The 2,000-op server runs `random_mix` 21 and `random_faults` 53 take 331,997 and 414,481 cycles.
 - Back-to-back LMUL=8 unit-stride stores of the server build take 82 cycles a store, 12.65 bytes a cycle. Seven cycles remain from a store's last B to the next store's first W beat: the AXI block's B and W registers, the op queue's completion register, the store buffer's line register, its row request register, the lanes and the row buffer slot (verification document, Performance). The store buffer holds one store, so it cannot take the next store's lines before that store is the oldest. While such a line waits, it holds the store generator and the TLB store port for up to a write round trip, so pass 1 of a store dispatched in that window, and loads younger than it, start later.
 - Small remainders of NF arithmetic stay: the generators and the op queue scale vstart and evl by NF with a shift-and-add once per op, and the line walker and the segment deinterleave split a step count below 128 by NF with a compare-and-subtract chain (`split_fields`). No unit divides or multiplies by NF per element or per byte.
 - `store_repage` reaches a pass-2 fault where pass 1 found none only behind an older non-idempotent store, because pass 2 of a store otherwise runs as soon as pass 1 ends, before commit. It needs three store queue entries, so it does not run in the x_small build. No op is long enough for a 256-beat burst, so the 256-beat limit is exercised only at 2 KB boundaries of the 64-bit-port builds.
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and moved the server line-aligned stream from 98.0% to 95.8% of the port through the testbench's random register placement, not a TLB stall (verification document, Performance). Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill, except on the pass-2 lines of a contiguous store that take the held page of their op.
 - `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, the TLB's fences, walk discard and multiple hits, and the store buffer. No proof covers agen or ldal, or the TLB's translations, permission checks, park queue and attribute table. The store buffer proofs are bounded. In CI the contiguous byte proof runs to depth 10 only, because depth 12 took over ten minutes after the next store's pass 2 was overlapped with the last response. `make formal-deep` ran on the design before that change and was not rerun after it. The element proofs leave out strided segment stores, masked unit-stride segment stores and repeated indexed addresses, and do not check an element store's completion for the watched byte. Formal fault row 20 (the outstanding-transaction term of `st_aw_valid` removed) is not caught, because both paths already hold the next AW until the previous response. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, so a change to those stages must update its harness. The op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
-- `make coverage` took 24.5 minutes with eight jobs on an eight-core machine shared with other work, most of it in the instrumented server build, against the aim of about ten. The line and branch figures were measured before the W progress bound of the store checker was widened for the `x_wide` build, and `.ci/run` was not repeated after that change; the eight `x_wide` runs of `dv/tests/regress.txt` pass with it.
+- `.ci/run` took about 20 minutes with eight jobs on an eight-core machine that was also running a layout, against the aim of about half an hour.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
 - Left from a reading of the store buffer: the end beat of a burst is formed by a subtract and an add that cancel, `sth_sq`, `sth_mode` and `sth_eew` reach the store buffer unused, the AW shape of single-element transactions is formed in three places, and `dvl_stb_rows.v` shares its loop variables between combinational and clocked blocks.
 
