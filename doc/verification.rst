@@ -2333,7 +2333,14 @@ pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
      - +249.0, +87.0
      - +325.6, +16.6
      - 6 min, 2.4 GB
-OPQ_ROW
+   * - ``dvl_opq`` (missed)
+     - 13,435
+     - 14,548
+     - 0, 0
+     - -9.1, +41.8
+     - +78.9, +19.0
+     - 18 min, 5.4 GB
+
 ``dvl_trk`` ran on four threads and the others on five, with a hold repair
 margin of 20 ps (``HOLD_SLACK_MARGIN``). The run time is the sum of the
 flow's steps. The cells after routing are the core cells of the routed
@@ -2344,7 +2351,12 @@ ps more, and the table gives their timing with the committed budgets. Their
 own runs had +122.3 and +164.2 ps of setup slack at WC. The first run of
 ``dvl_axi`` gave its registered output ``st_b_valid`` an arrival of 127 ps
 and missed setup by 13.3 ps behind the clock tree and output buffer, which is
-why each side of a net now keeps 300 ps beyond its own delay.
+why each side of a net now keeps 300 ps beyond its own delay. The run of
+``dvl_opq`` missed setup at WC by 31.3 ps on the path from ``agen_ld_ready``
+straight through to ``ld_start``, 267 ps after placement with its input and
+output buffers against the 236 ps between its two arrivals, which is why a
+path through a unit now gets 150 ps for its buffers. Timed with the committed
+budgets it misses by 9.1 ps, and it was not run again with them.
 ``dvl_tlb``, ``dvl_stb`` and ``dvl_agen`` have not been laid out with these
 constraints.
 

@@ -116,7 +116,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | layout of `dvl_trk`, x_small build, ASAP7, with the port budgets of `syn/pnr/budgets.tcl` | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +145.3 ps (WC) and +324.2 ps (BC), hold +88.4 ps (WC) and +16.5 ps (BC); 36,003 cells after synthesis, 76 minutes and 11.6 GB on four threads | `make pnr-unit PNR_UNIT=trk`, timed with the committed budgets by `make pnr-recheck PNR_UNIT=trk` |
 | layout of `dvl_ldal`, the same | the same | routed, 0 violations, setup +163.2 ps and +327.8 ps, hold +85.4 ps and +15.8 ps; 28,865 cells, 45 minutes, 8.9 GB on five threads | `make pnr-unit PNR_UNIT=ldal`, `make pnr-recheck PNR_UNIT=ldal` |
 | layout of `dvl_axi`, the same | the same | routed, 0 violations, setup +249.0 ps and +325.6 ps, hold +87.0 ps and +16.6 ps; 2,417 cells, 6 minutes, 2.4 GB | `make pnr-unit PNR_UNIT=axi`, `make pnr-recheck PNR_UNIT=axi` |
-| layout of `dvl_opq`, the same | the same | OPQ_RESULT | `make pnr-unit PNR_UNIT=opq` |
+| layout of `dvl_opq`, the same | the same | missed: routed, 0 violations, setup -31.3 ps (WC) and +78.9 ps (BC), hold +41.8 ps and +19.0 ps, from the input `agen_ld_ready` through to the output `ld_start`; -9.1 ps at WC when timed with the committed budgets; 13,435 cells, 18 minutes, 5.4 GB | `make pnr-unit PNR_UNIT=opq`, `make pnr-recheck PNR_UNIT=opq` |
 | layout of `dvl_tlb`, `dvl_stb` and `dvl_agen`, the same | the same | not run with these budgets | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (174,951 cells, the netlist of the rebuilt store path before the element path's registered open-transaction flags) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (971 cycles), on the same netlist flattened into its Liberty gate functions (a build of about 7 minutes and a run of under a second) | `make pnr-gate-test` |
@@ -147,7 +147,7 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- Layout with the port budgets of `syn/pnr/budgets.tcl`: `dvl_trk`, `dvl_ldal` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners. LAYOUT_OPQ `dvl_tlb`, `dvl_stb` and `dvl_agen` have not been laid out with these budgets, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 6 to 76 minutes each. `dvl_trk` and `dvl_ldal` ran with the budgets of the first measurement, which gave some of their ports up to 71 ps more, and `make pnr-recheck` times both routed designs again with the committed table (the figures above). The fast corner's hold slack is below the 20 ps repair margin in every unit (+15.8 to +19.0 ps), because the flow repairs hold at the slow corner.
+- Layout with the port budgets of `syn/pnr/budgets.tcl`: `dvl_trk`, `dvl_ldal` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners. `dvl_opq` missed setup at WC by 31.3 ps on a path straight through the unit (`agen_ld_ready` to `ld_start`, 267 ps after placement against the 236 ps its budgets gave it), so each such path now gets 150 ps for its input and output buffers. Timed with the committed budgets, that layout still misses by 9.1 ps, and it has not been run again with them. `dvl_tlb`, `dvl_stb` and `dvl_agen` have not been laid out with these budgets, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 6 to 76 minutes each. `dvl_trk` and `dvl_ldal` ran with the budgets of the first measurement, which gave some of their ports up to 71 ps more, and `make pnr-recheck` times both routed designs again with the committed table (the figures above). The fast corner's hold slack is below the 20 ps repair margin in every unit (+15.8 to +19.0 ps), because the flow repairs hold at the slow corner.
 - The port budgets find two paths across units that do not fit the cycle at the x_small sizes before placement, both through combinational readies: `s_flush_age` through the store buffer's intake ready (`sp_ready`, 537 ps) and the TLB store port's ready (`streq_ready`) into the store generator, about 2,700 ps in all, and `sp_ready` through `streq_ready` (341 ps of the 318 ps it is given). `make pnr-budgets` prints them. They fall on `dvl_stb`, `dvl_tlb` and `dvl_agen`, which have not been laid out with the budgets, and the server build meets 400 MHz in `make synth` with its hierarchy flattened.
 - `dvl_agen` counts 30,300 generic gates in the x_small build (`make pnr-sizes`), 300 over the 30,000 of the area budget, after the stop of a store's generation at an early completion added its age compare and the held-read report.
 - A store AXI error is precise to the transaction, not to the element, which falls short of requirement 3 (elements above the failing one are not written). One BRESP answers a whole burst, so the reported vstart is the first active element of the failing transaction, that transaction may have changed memory, and no later one is issued. The largest transaction is the op's bytes in one 4 KB page and 256 beats for unit-stride, whole-register and mask stores (1 KB in the server build, 256 bytes in the edge build), one line (two for a segment that straddles a line) for strided, indexed and segment stores, and one element for non-idempotent stores, which alone meet the requirement. Transactions one element long would cost every store a write round trip per element.
