@@ -819,7 +819,11 @@ in the cycle of its last response when it has transactions. It completes
 with the fault of its FAULT line if it had one. A write response with an
 error completes the store at once with cause 7 and the vstart and tval of
 the failing transaction, and everything of the store still in the unit is
-dropped, as it is when a flush squashes the store. A write error or a FAULT
+dropped, as it is when a flush squashes the store. The intake ready does not
+follow the completion, because that comes from the commit age through the op
+queue, so a line of the store that arrives in the cycle of its completion is
+dropped in the next cycle, by the store's stop, if the path cannot take it
+then. A write error or a FAULT
 line also stops agen from the next cycle on, which is no later than the
 first cycle the completion can be offered in. Because the issue logic may
 reuse the registers of a completed store, the completion then waits while a
