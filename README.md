@@ -132,14 +132,14 @@ Generic gates of each unit with its submodules (`make pnr-sizes`, Yosys generic 
 
 | unit | x_small | edge | server |
 |---|---|---|---|
-| dvl_opq | 11,054 | 23,507 | 47,947 |
-| dvl_agen | 29,831 | 38,003 | 110,510 |
-| dvl_tlb | 21,015 | 47,547 | 130,435 |
-| dvl_trk | 21,014 | 83,784 | 328,013 |
-| dvl_ldal | 19,789 | 25,011 | 33,437 |
-| dvl_stb | 27,095 | 28,466 | 47,234 |
-| dvl_axi | 1,045 | 1,520 | 3,988 |
-| whole top | 130,849 | 247,844 | 701,570 |
+| dvl_opq | 11,948 | 25,800 | 52,795 |
+| dvl_agen | 30,300 | 38,342 | 111,030 |
+| dvl_tlb | 22,043 | 49,325 | 134,195 |
+| dvl_trk | 21,022 | 83,865 | 327,949 |
+| dvl_ldal | 19,758 | 25,110 | 33,349 |
+| dvl_stb | 27,214 | 28,577 | 47,288 |
+| dvl_axi | 1,046 | 1,521 | 3,989 |
+| whole top | 133,330 | 252,539 | 710,594 |
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time. A contiguous store goes out as one burst per page (per 2 KB with a 64-bit port), so an LMUL=8 unit-stride store of the server build is one 16-beat burst and one write round trip, while element stores still take a round trip per line. Pass 2 of the next store runs while the oldest store waits for its last response, once the oldest is committed, so the next AW follows the response by seven cycles.
 
