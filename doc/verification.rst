@@ -1164,27 +1164,19 @@ completion and the first beat.
    :header-rows: 1
 
    * - figure, ``make perf``
-     - earlier store path
-     - present store path
+     - measured
    * - ``perf_store`` server, bytes per cycle
-     - 10.81
      - 12.65
    * - ``perf_store`` edge, bytes per cycle
-     - 2.70
      - 3.16
    * - ``perf_triad`` server, bytes per cycle (cycles an iteration)
-     - 31.7 (97.0)
-     - 32.5 (94.5)
+     - 37.6 (81.6), 37.5 to 37.6 at six random placements
    * - ``perf_triad`` edge, bytes per cycle (cycles an iteration)
-     - 7.94 (96.7)
-     - 9.08 (84.5)
+     - 9.41 (81.6), 9.38 to 9.41 at six random placements
 
-The edge figures were measured, not traced. In the server triad a store is
-committed only after the two loads before it have completed. In every other
-iteration that commit came well after the store's AW was ready (25 cycles in
-the iteration looked at, where the AW then went out in the commit cycle), so
-the triad gains less than the store drain. Why those loads complete late
-was not traced.
+In the triad a store is committed only after the two loads before it have
+completed, and the loads no longer wait for an older store whose lines they
+do not touch, so every placement of the three arrays gives the same rate.
 
 Reference programs
 ------------------
