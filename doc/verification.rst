@@ -2332,6 +2332,13 @@ pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
      - -9.1, +41.8
      - +78.9, +19.0
      - 18 min, 5.4 GB
+   * - ``dvl_tlb`` (missed)
+     - 21,857
+     - 22,348
+     - 0, 0
+     - -10.4, +50.4
+     - +66.0, +11.4
+     - 30 min, 8.3 GB
 
 ``dvl_trk`` ran on four threads and the others on five, with a hold repair
 margin of 20 ps (``HOLD_SLACK_MARGIN``). The run time is the sum of the
@@ -2349,8 +2356,12 @@ straight through to ``ld_start``, 267 ps after placement with its input and
 output buffers against the 236 ps between its two arrivals, which is why a
 path through a unit now gets 150 ps for its buffers. Timed with the committed
 budgets it misses by 9.1 ps, and it was not run again with them.
-``dvl_tlb``, ``dvl_stb`` and ``dvl_agen`` have not been laid out with these
-constraints.
+The run of ``dvl_tlb`` missed setup at WC by 10.4 ps at its registered
+output ``sp_age``, whose budget is 131 ps after the clock, because the net
+feeds a chain of combinational readies through the store buffer's intake
+(``sp_ready``), the TLB store port (``streq_ready``) and the store generator
+that takes about 2,300 ps of the cycle before placement. ``dvl_stb`` and
+``dvl_agen`` have not been laid out with these constraints.
 
 The gate-level checks last ran on the rebuilt store path, before the
 element path's decide register took its registered open-transaction flags.

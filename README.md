@@ -117,7 +117,8 @@ The performance rows are measured by `make test`, which fails on a missed target
 | layout of `dvl_ldal`, the same | the same | routed, 0 violations, setup +163.2 ps and +327.8 ps, hold +85.4 ps and +15.8 ps; 28,865 cells, 45 minutes, 8.9 GB on five threads | `make pnr-unit PNR_UNIT=ldal`, `make pnr-recheck PNR_UNIT=ldal` |
 | layout of `dvl_axi`, the same | the same | routed, 0 violations, setup +249.0 ps and +325.6 ps, hold +87.0 ps and +16.6 ps; 2,417 cells, 6 minutes, 2.4 GB | `make pnr-unit PNR_UNIT=axi`, `make pnr-recheck PNR_UNIT=axi` |
 | layout of `dvl_opq`, the same | the same | missed: routed, 0 violations, setup -31.3 ps (WC) and +78.9 ps (BC), hold +41.8 ps and +19.0 ps, from the input `agen_ld_ready` through to the output `ld_start`; -9.1 ps at WC when timed with the committed budgets; 13,435 cells, 18 minutes, 5.4 GB | `make pnr-unit PNR_UNIT=opq`, `make pnr-recheck PNR_UNIT=opq` |
-| layout of `dvl_tlb`, `dvl_stb` and `dvl_agen`, the same | the same | not run with these budgets | `make pnr` |
+| layout of `dvl_tlb`, the same | the same | missed: routed, 0 violations, setup -10.4 ps (WC) and +66.0 ps (BC), hold +50.4 ps and +11.4 ps, at the registered output `sp_age`; 21,857 cells, 30 minutes, 8.3 GB on five threads | `make pnr-unit PNR_UNIT=tlb` |
+| layout of `dvl_stb` and `dvl_agen`, the same | the same | not run with these budgets | `make pnr` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (174,951 cells, the netlist of the rebuilt store path before the element path's registered open-transaction flags) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (971 cycles), on the same netlist flattened into its Liberty gate functions (a build of about 7 minutes and a run of under a second) | `make pnr-gate-test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +175.3 ps (453,571 cells, 62,119 um2 without the two RAMs); paths from `rst` +639.9 ps setup and +130.1 ps hold | `make synth` |
@@ -147,8 +148,8 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- Layout with the port budgets of `syn/pnr/budgets.tcl`: `dvl_trk`, `dvl_ldal` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners. `dvl_opq` missed setup at WC by 31.3 ps on a path straight through the unit (`agen_ld_ready` to `ld_start`, 267 ps after placement against the 236 ps its budgets gave it), so each such path now gets 150 ps for its input and output buffers. Timed with the committed budgets, that layout still misses by 9.1 ps, and it has not been run again with them. `dvl_tlb`, `dvl_stb` and `dvl_agen` have not been laid out with these budgets, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 6 to 76 minutes each. `dvl_trk` and `dvl_ldal` ran with the budgets of the first measurement, which gave some of their ports up to 71 ps more, and `make pnr-recheck` times both routed designs again with the committed table (the figures above). The fast corner's hold slack is below the 20 ps repair margin in every unit (+15.8 to +19.0 ps), because the flow repairs hold at the slow corner.
-- The port budgets find two paths across units that do not fit the cycle at the x_small sizes before placement, both through combinational readies: `s_flush_age` through the store buffer's intake ready (`sp_ready`, 537 ps) and the TLB store port's ready (`streq_ready`) into the store generator, about 2,700 ps in all, and `sp_ready` through `streq_ready` (341 ps of the 318 ps it is given). `make pnr-budgets` prints them. They fall on `dvl_stb`, `dvl_tlb` and `dvl_agen`, which have not been laid out with the budgets, and the server build meets 400 MHz in `make synth` with its hierarchy flattened.
+- Layout with the port budgets of `syn/pnr/budgets.tcl`: `dvl_trk`, `dvl_ldal` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners. `dvl_opq` missed setup at WC by 31.3 ps on a path straight through the unit (`agen_ld_ready` to `ld_start`, 267 ps after placement against the 236 ps its budgets gave it), so each such path now gets 150 ps for its input and output buffers. Timed with the committed budgets, that layout still misses by 9.1 ps, and it has not been run again with them. `dvl_tlb` missed setup at WC by 10.4 ps at its registered output `sp_age`, which its budget gives 131 ps after the clock: `sp_age` feeds a chain of combinational readies through the store buffer's intake (`sp_ready`), the TLB store port (`streq_ready`) and the store generator, which takes about 2,300 ps of the cycle before placement and leaves each unit's port almost nothing. Cutting that chain in the RTL (for example a registered intake ready in the store buffer) is the repair, and it has not been made. `dvl_stb` and `dvl_agen` have not been laid out with these budgets, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 6 to 76 minutes each. `dvl_trk` and `dvl_ldal` ran with the budgets of the first measurement, which gave some of their ports up to 71 ps more, and `make pnr-recheck` times both routed designs again with the committed table (the figures above). The fast corner's hold slack is below the 20 ps repair margin in every unit (+11.4 to +19.0 ps), because the flow repairs hold at the slow corner.
+- The port budgets find two paths across units that do not fit the cycle at the x_small sizes before placement, both through combinational readies: `s_flush_age` through the store buffer's intake ready (`sp_ready`, 537 ps) and the TLB store port's ready (`streq_ready`) into the store generator, about 2,700 ps in all, and `sp_ready` through `streq_ready` (341 ps of the 318 ps it is given). `make pnr-budgets` prints them. They fall on `dvl_stb`, `dvl_tlb` and `dvl_agen`, and the `dvl_tlb` miss above lies on the same chain of readies. The server build meets 400 MHz in `make synth` with its hierarchy flattened.
 - `dvl_agen` counts 30,300 generic gates in the x_small build (`make pnr-sizes`), 300 over the 30,000 of the area budget, after the stop of a store's generation at an early completion added its age compare and the held-read report.
 - A store AXI error is precise to the transaction, not to the element, which falls short of requirement 3 (elements above the failing one are not written). One BRESP answers a whole burst, so the reported vstart is the first active element of the failing transaction, that transaction may have changed memory, and no later one is issued. The largest transaction is the op's bytes in one 4 KB page and 256 beats for unit-stride, whole-register and mask stores (1 KB in the server build, 256 bytes in the edge build), one line (two for a segment that straddles a line) for strided, indexed and segment stores, and one element for non-idempotent stores, which alone meet the requirement. Transactions one element long would cost every store a write round trip per element.
 - A strided or indexed store can hold a younger load line that lies inside its line range on one of its first two pages and hits its hashed line set without sharing a byte with it, and a store over three or more pages can hold any line that hits the hashed set. No top-level run has a Bare-mode load held by an older store, so the three lines of that branch in `dvl_tlb_ld.v` are the only ones `make coverage` misses in the unit, and the unit TLB testbench alone checks that branch.
