@@ -267,8 +267,18 @@ byte mask. The element generator (``dvl_agen_elem``) takes strided and
 indexed ops of every field count and masked unit-stride segment ops, which
 it treats as strided with a stride of NF x EB. Only one of the two
 generators of a side holds ops at a time, so an op of the other kind waits
-until the busy one has drained. Ops of the same kind follow each other
-without a gap.
+until the busy one has drained.
+
+A generator takes an op while its first stage is empty, or while the op held
+there moves on in that cycle because the next stage (the walker's line
+stage, the element generator's SEQ) is empty. The ready is formed from
+registers and the op fields that choose the generator, so ``ldreq_ready``,
+``slot_alloc_ready`` and ``streq_ready`` do not reach ``agen_ld_ready`` or
+``st_op_ready``. Behind a busy next stage an op is taken in the cycle after
+the op ahead of it has left the first stage. Ops of the same kind therefore
+follow each other without a gap when each spends at least two cycles in the
+walker's line stage (three when the next op is a segment op) or three
+cycles in SEQ (more when the next op steps through its vstart in S0).
 
 Each generator forms the flat start and end of an op, vstart x NF and evl
 x NF, with one shift-add used in two consecutive cycles. The walker needs

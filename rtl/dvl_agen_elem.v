@@ -228,7 +228,6 @@ module dvl_agen_elem #(
 
   wire seq_take;
   wire s0_prep_done = !s0_fresh_reg && s0_rem_reg == {VL_W{1'b0}};
-  assign op_ready = !rst && (!s0_valid_reg || seq_take);
   wire op_take = op_valid && op_ready;
   wire op_squash = flush_valid && age_younger(op_age, flush_age);
   wire s0_squash = flush_valid && age_younger(s0_age_reg, flush_age);
@@ -458,6 +457,10 @@ module dvl_agen_elem #(
   assign seq_done = (seq_go && seq_last) || seq_drop;
   assign seq_stopped = seq_valid_reg && seq_kill;
   assign seq_take = s0_valid_reg && s0_prep_done && (!seq_valid_reg || seq_done);
+
+  // an op is taken while stage 0 is empty or its prepared op surely moves on to an empty sequencer, from
+  // registers alone, so the request ready stays off the op queue's start path
+  assign op_ready = !rst && (!s0_valid_reg || (s0_prep_done && !seq_valid_reg));
 
   // a row is popped when the next group starts in the next row
   wire [S_W-1:0] seq_mask_next = seq_pos_next;

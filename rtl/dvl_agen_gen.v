@@ -258,7 +258,6 @@ module dvl_agen_gen #(
 
   wire s0_squash = flush_valid && age_younger(s0_age_reg, flush_age);
   wire s1_take;
-  assign op_ready = !rst && (!s0_valid_reg || s1_take);
   wire op_take = op_valid && op_ready;
   wire op_squash = flush_valid && age_younger(op_age, flush_age);
 
@@ -377,6 +376,10 @@ module dvl_agen_gen #(
   wire s1_free = !s1_valid_reg || s1_done || s1_kill;
   assign s1_take = s0_valid_reg && !s0_fresh_reg && s1_free && !(STORE != 0 && s0_squash);
   wire mask_reset = s1_done || s1_kill;
+
+  // an op is taken while stage 0 is empty or surely moves on to an empty stage 1. the ready comes from
+  // registers alone, so the request ready stays off the op queue's start path
+  assign op_ready = !rst && (!s0_valid_reg || (!s0_fresh_reg && !s1_valid_reg));
 
   // stage 1 entry values
   wire [5:0] s0_first_ofs = s0_base_reg[5:0] + s0_ofs_start_reg[5:0];
