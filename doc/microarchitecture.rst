@@ -280,6 +280,11 @@ follow each other without a gap when each spends at least two cycles in the
 walker's line stage (three when the next op is a segment op) or three
 cycles in SEQ (more when the next op steps through its vstart in S0).
 
+The walker reads the mask rows of the op in its line stage and keeps at
+most four rows buffered or in flight. When v0 spans two rows or fewer, as in
+the server, edge and x_small builds, it keeps two, which are all the rows an
+op can use.
+
 Each generator forms the flat start and end of an op, vstart x NF and evl
 x NF, with one shift-add used in two consecutive cycles. The walker needs
 them for its byte range, which runs from rs1 + vstart x NF x EB to rs1 +
@@ -325,8 +330,8 @@ Element generator pipeline
        to NADDR fields of one segment. Strided groups add multiples of the
        stride (stride, 2 x stride, 3 x stride) to an accumulator that
        advances by NADDR x stride. Indexed groups take their indices from
-       the head index row, zero-extended. A group waits for its mask row
-       and index row
+       the head index row, zero-extended, and the accumulator holds rs1
+       for them. A group waits for its mask row and index row
    * - A1
      - one 64-bit add per element: accumulator and multiple, or base and
        index. For indexed segment ops SEQ adds the field offset f x EB to

@@ -235,11 +235,11 @@ module dvl_agen #(
 
   output idle;
 
-  localparam MROWS = 4;
+  // the line walker buffers the whole of v0 when it spans at most two rows, because an op never needs more
+  localparam MROWS = (ROWS > 2) ? 4 : 2;
   localparam MCNT_W = 3;
   localparam MASK_ROWS = 2;
   localparam INDEX_ROWS = 4;
-  localparam HELD_W = 4;
   localparam DIR_ROWS = (MASK_ROWS + INDEX_ROWS > MROWS) ? MASK_ROWS + INDEX_ROWS : MROWS;
   localparam ORDER_W = $clog2(2 * DIR_ROWS);
   localparam ORDER_DEPTH = 1 << ORDER_W;
@@ -272,7 +272,7 @@ module dvl_agen #(
   wire ld_req_last;
   wire ld_req_dead;
   wire [63:0] ld_req_vaddr;
-  wire [63:0] ld_req_vend;
+  wire [5:0] ld_req_vend_ofs;
   wire [VL_W-1:0] ld_req_elem;
   wire [VL_W-1:0] ld_req_seg;
   wire [2:0] ld_req_field;
@@ -356,7 +356,7 @@ module dvl_agen #(
       .req_last(ld_line_last),
       .req_dead(ld_line_dead),
       .req_vaddr(ld_line_vaddr),
-      .req_vend(ld_req_vend),
+      .req_vend_ofs(ld_req_vend_ofs),
       .req_elem(ld_line_elem),
       .req_seg(ld_line_seg),
       .req_field(ld_line_field),
@@ -376,7 +376,6 @@ module dvl_agen #(
   wire [     ROW_W-1:0] ld_elem_rd_row;
   wire [     AGE_W-1:0] ld_elem_rd_age;
   wire                  ld_elem_rsp_valid;
-  wire [    HELD_W-1:0] ld_elem_held;
   wire                  ld_elem_valid;
   wire [     AGE_W-1:0] ld_elem_age;
   wire                  ld_elem_tag;
@@ -384,7 +383,7 @@ module dvl_agen #(
   wire                  ld_elem_last;
   wire                  ld_elem_dead;
   wire [          63:0] ld_elem_vaddr;
-  wire [          63:0] ld_elem_vend;
+  wire [           5:0] ld_elem_vend_ofs;
   wire [      VL_W-1:0] ld_elem_elem;
   wire [      VL_W-1:0] ld_elem_seg;
   wire [           2:0] ld_elem_field;
@@ -416,8 +415,7 @@ module dvl_agen #(
       .STORE(0),
       .TAG_W(1),
       .MASK_ROWS(MASK_ROWS),
-      .INDEX_ROWS(INDEX_ROWS),
-      .HELD_W(HELD_W)
+      .INDEX_ROWS(INDEX_ROWS)
   ) u_ld_elem (
       .clk(clk),
       .rst(rst),
@@ -449,7 +447,6 @@ module dvl_agen #(
       .rd_age(ld_elem_rd_age),
       .rsp_valid(ld_elem_rsp_valid),
       .rsp_data(m_lrda_rdata),
-      .rows_held(ld_elem_held),
       .req_valid(ld_elem_valid),
       .req_ready(ld_req_ready),
       .req_age(ld_elem_age),
@@ -458,7 +455,7 @@ module dvl_agen #(
       .req_last(ld_elem_last),
       .req_dead(ld_elem_dead),
       .req_vaddr(ld_elem_vaddr),
-      .req_vend(ld_elem_vend),
+      .req_vend_ofs(ld_elem_vend_ofs),
       .req_elem(ld_elem_elem),
       .req_seg(ld_elem_seg),
       .req_field(ld_elem_field),
@@ -584,7 +581,7 @@ module dvl_agen #(
   wire [`DVL_REQ_W-1:0] st_line_kind;
   wire st_line_last;
   wire [63:0] st_line_vaddr;
-  wire [63:0] st_line_vend;
+  wire [5:0] st_line_vend_ofs;
   wire [VL_W-1:0] st_line_elem;
   wire [VL_W-1:0] st_line_seg;
   wire [2:0] st_line_field;
@@ -654,7 +651,7 @@ module dvl_agen #(
       .req_last(st_line_last),
       .req_dead(st_req_dead),
       .req_vaddr(st_line_vaddr),
-      .req_vend(st_line_vend),
+      .req_vend_ofs(st_line_vend_ofs),
       .req_elem(st_line_elem),
       .req_seg(st_line_seg),
       .req_field(st_line_field),
@@ -674,7 +671,6 @@ module dvl_agen #(
   wire [ROW_W-1:0] st_elem_rd_row;
   wire [AGE_W-1:0] st_elem_rd_age;
   wire st_elem_rsp_valid;
-  wire [HELD_W-1:0] st_elem_held;
   wire st_elem_valid;
   wire [AGE_W-1:0] st_elem_age;
   wire [ST_TAG_W-1:0] st_elem_tag;
@@ -682,7 +678,7 @@ module dvl_agen #(
   wire st_elem_last;
   wire st_elem_dead;
   wire [63:0] st_elem_vaddr;
-  wire [63:0] st_elem_vend;
+  wire [5:0] st_elem_vend_ofs;
   wire [VL_W-1:0] st_elem_elem;
   wire [VL_W-1:0] st_elem_seg;
   wire [2:0] st_elem_field;
@@ -713,8 +709,7 @@ module dvl_agen #(
       .STORE(1),
       .TAG_W(ST_TAG_W),
       .MASK_ROWS(MASK_ROWS),
-      .INDEX_ROWS(INDEX_ROWS),
-      .HELD_W(HELD_W)
+      .INDEX_ROWS(INDEX_ROWS)
   ) u_st_elem (
       .clk(clk),
       .rst(rst),
@@ -746,7 +741,6 @@ module dvl_agen #(
       .rd_age(st_elem_rd_age),
       .rsp_valid(st_elem_rsp_valid),
       .rsp_data(m_lrda_rdata),
-      .rows_held(st_elem_held),
       .req_valid(st_elem_valid),
       .req_ready(streq_ready),
       .req_age(st_elem_age),
@@ -755,7 +749,7 @@ module dvl_agen #(
       .req_last(st_elem_last),
       .req_dead(st_elem_dead),
       .req_vaddr(st_elem_vaddr),
-      .req_vend(st_elem_vend),
+      .req_vend_ofs(st_elem_vend_ofs),
       .req_elem(st_elem_elem),
       .req_seg(st_elem_seg),
       .req_field(st_elem_field),
@@ -775,7 +769,8 @@ module dvl_agen #(
   assign streq_kind = st_elem_valid ? st_elem_kind : st_line_kind;
   assign streq_last = st_elem_valid ? st_elem_last : st_line_last;
   assign streq_vaddr = st_elem_valid ? st_elem_vaddr : st_line_vaddr;
-  assign streq_vend = st_elem_valid ? st_elem_vend : st_line_vend;
+  // a store request ends in the line it starts in
+  assign streq_vend = {streq_vaddr[63:6], st_elem_valid ? st_elem_vend_ofs : st_line_vend_ofs};
   assign streq_elem = st_elem_valid ? st_elem_elem : st_line_elem;
   assign streq_seg = st_elem_valid ? st_elem_seg : st_line_seg;
   assign streq_field = st_elem_valid ? st_elem_field : st_line_field;
@@ -859,9 +854,9 @@ module dvl_agen #(
 
   assign idle = !ld_busy && !st_busy && !ld_elem_busy && !st_elem_busy && order_count_reg == {ORDER_W + 1{1'b0}};
 
-  wire unused_inputs = &{1'b0, ld_op_emul, ld_op_iemul, ld_req_tag, ld_req_vend, ld_elem_tag, ld_elem_vend,
+  wire unused_inputs = &{1'b0, ld_op_emul, ld_op_iemul, ld_req_tag, ld_req_vend_ofs, ld_elem_tag, ld_elem_vend_ofs,
                          st_op_emul, st_op_iemul, st_req_page_enter, st_elem_dead,
-                         ld_mask_held, st_mask_held, st_req_dead, ld_elem_held, st_elem_held, entry_beat,
+                         ld_mask_held, st_mask_held, st_req_dead, entry_beat,
                          ld_mrd_age, ld_elem_rd_age};
 
 endmodule

@@ -22,8 +22,7 @@ module dvl_agen_elem #(
     parameter STORE = 0,
     parameter TAG_W = 1,
     parameter MASK_ROWS = 2,
-    parameter INDEX_ROWS = 4,
-    parameter HELD_W = 4
+    parameter INDEX_ROWS = 4
 ) (
     clk,
     rst,
@@ -58,7 +57,6 @@ module dvl_agen_elem #(
     rd_age,
     rsp_valid,
     rsp_data,
-    rows_held,
 
     req_valid,
     req_ready,
@@ -68,7 +66,7 @@ module dvl_agen_elem #(
     req_last,
     req_dead,
     req_vaddr,
-    req_vend,
+    req_vend_ofs,
     req_elem,
     req_seg,
     req_field,
@@ -118,7 +116,6 @@ module dvl_agen_elem #(
   output [AGE_W-1:0] rd_age;
   input rsp_valid;
   input [DATA_W-1:0] rsp_data;
-  output [HELD_W-1:0] rows_held;
 
   // requests
   output req_valid;
@@ -129,7 +126,7 @@ module dvl_agen_elem #(
   output req_last;
   output req_dead;
   output [63:0] req_vaddr;
-  output [63:0] req_vend;
+  output [5:0] req_vend_ofs;
   output [VL_W-1:0] req_elem;
   output [VL_W-1:0] req_seg;
   output [2:0] req_field;
@@ -189,7 +186,6 @@ module dvl_agen_elem #(
   reg [VL_W-1:0] s0_evl_reg;
   reg [VL_W-1:0] s0_flat_end_reg;
   reg [VL_W-1:0] s0_flat_first_reg;
-  reg [63:0] s0_base_reg;
   reg [63:0] s0_stride_reg;
   reg [63:0] s0_acc_reg;
   reg [63:0] s0_addend_reg;
@@ -263,7 +259,6 @@ module dvl_agen_elem #(
       s0_vstart_reg <= op_vstart;
       s0_evl_reg <= op_evl;
       s0_flat_end_reg <= flat_product[VL_W-1:0];
-      s0_base_reg <= op_base;
       s0_stride_reg <= in_stride;
       s0_acc_reg <= op_base;
       s0_addend_reg <= in_stride;
@@ -387,10 +382,10 @@ module dvl_agen_elem #(
   assign rd_valid = rdq_valid_reg;
   assign rd_preg = rdq_preg_reg;
   assign rd_row = rdq_row_reg;
-  assign rd_age = rdq_age_reg;
+  // only a store's held row read is reported by age
+  assign rd_age = STORE != 0 ? rdq_age_reg : {AGE_W{1'b0}};
   assign index_rsp_valid = rsp_valid && order_reg[order_head_reg];
   assign mask_rsp_valid = rsp_valid && !order_reg[order_head_reg];
-  assign rows_held = {{HELD_W - MHELD_W{1'b0}}, mask_held} + {{HELD_W - IHELD_W{1'b0}}, index_held};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -433,14 +428,14 @@ module dvl_agen_elem #(
   reg [VL_W-1:0] seq_vstart_reg;
   reg [VL_W-1:0] seq_evl_reg;
   reg [VL_W-1:0] seq_flat_end_reg;
-  reg [63:0] seq_base_reg;
   reg [63:0] seq_acc_reg;
   reg [63:0] seq_stride_reg;
   reg [63:0] seq_step_reg;
   reg [63:0] seq_triple_reg;
 
   wire a1_accept;
-  wire seq_stop_hit = (stop_valid && stop_age == seq_age_reg) || (stop2_valid && stop2_age == seq_age_reg);
+  wire stop2_on = STORE == 0 && stop2_valid;
+  wire seq_stop_hit = (stop_valid && stop_age == seq_age_reg) || (stop2_on && stop2_age == seq_age_reg);
   wire seq_squash = flush_valid && age_younger(seq_age_reg, flush_age);
   wire seq_kill = seq_stop_reg || seq_stop_hit || (STORE == 0 && seq_squash);
   wire seq_drop = STORE != 0 && seq_valid_reg && (seq_squash || seq_dead_reg);
@@ -504,7 +499,6 @@ module dvl_agen_elem #(
       seq_vstart_reg <= s0_vstart_reg;
       seq_evl_reg <= s0_evl_reg;
       seq_flat_end_reg <= s0_flat_end_reg;
-      seq_base_reg <= s0_base_reg;
       seq_acc_reg <= s0_acc_reg;
       seq_stride_reg <= s0_stride_reg;
       seq_step_reg <= (s0_nf_reg != 3'd0) ? s0_stride_reg : s0_stride_reg << s0_group_log_reg;
@@ -514,8 +508,9 @@ module dvl_agen_elem #(
       if (seq_seg_end) begin
         seq_pos_reg <= seq_pos_next[VL_W-1:0];
         seq_field_reg <= 3'd0;
-        seq_acc_reg <= add_split(seq_acc_reg, seq_step_reg);
         seq_flat_reg  <= seq_flat_reg + (seq_segment ? {{VL_W - 4{1'b0}}, seq_fields - {1'b0, seq_field_reg}} : seq_group);
+        // an indexed op keeps rs1 in the accumulator as the base of its elements
+        if (!seq_indexed_reg) seq_acc_reg <= add_split(seq_acc_reg, seq_step_reg);
       end else begin
         seq_field_reg <= seq_field_reg + N[2:0];
         seq_flat_reg  <= seq_flat_reg + N[VL_W-1:0];
@@ -583,7 +578,7 @@ module dvl_agen_elem #(
       if (seq_short) grp_present[i] = 1'b0;
       if (!seq_masked_reg) grp_mask[i] = 1'b1;
       if (seq_indexed_reg) begin
-        grp_p[i*64+:64] = seq_segment ? seq_base_reg + field_ofs : seq_base_reg;
+        grp_p[i*64+:64] = seq_segment ? seq_acc_reg + field_ofs : seq_acc_reg;
         grp_q[i*64+:64] = index;
       end else begin
         grp_p[i*64+:64] = seq_acc_reg;
@@ -651,7 +646,7 @@ module dvl_agen_elem #(
       .req_last(req_last),
       .req_dead(req_dead),
       .req_vaddr(req_vaddr),
-      .req_vend(req_vend),
+      .req_vend_ofs(req_vend_ofs),
       .req_elem(req_elem),
       .req_seg(req_seg),
       .req_field(req_field),
@@ -662,7 +657,8 @@ module dvl_agen_elem #(
       .busy(addr_busy)
   );
 
-  assign busy = s0_valid_reg || seq_valid_reg || addr_busy || rdq_valid_reg || rows_held != {HELD_W{1'b0}};
+  assign busy = s0_valid_reg || seq_valid_reg || addr_busy || rdq_valid_reg || mask_held != {MHELD_W{1'b0}}
+      || index_held != {IHELD_W{1'b0}};
 
   wire unused_bits = &{1'b0, in_row_log, flat_product[FLAT_W-1:VL_W], in_mask_first[FLAT_W-1:GROW_W], in_mask_last[FLAT_W-1:GROW_W],
                        in_index_first[FLAT_W-1:GROW_W], in_index_last[FLAT_W-1:GROW_W], seq_index_bytes, index_bytes, mask_window, seq_mask_next};

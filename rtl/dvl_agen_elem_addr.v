@@ -59,7 +59,7 @@ module dvl_agen_elem_addr #(
     req_last,
     req_dead,
     req_vaddr,
-    req_vend,
+    req_vend_ofs,
     req_elem,
     req_seg,
     req_field,
@@ -116,7 +116,7 @@ module dvl_agen_elem_addr #(
   output req_last;
   output req_dead;
   output [63:0] req_vaddr;
-  output [63:0] req_vend;
+  output [5:0] req_vend_ofs;
   output [VL_W-1:0] req_elem;
   output [VL_W-1:0] req_seg;
   output [2:0] req_field;
@@ -128,6 +128,9 @@ module dvl_agen_elem_addr #(
   output busy;
 
   integer i;
+
+  // the second stop, a load's cancellation, never reaches a store generator
+  wire stop2_on = STORE == 0 && stop2_valid;
 
   // stage a1: address operands
   reg a1_valid_reg;
@@ -150,7 +153,7 @@ module dvl_agen_elem_addr #(
 
   wire a2_accept;
   wire a1_flushed = flush_valid && age_younger(a1_age_reg, flush_age);
-  wire a1_stopped = (stop_valid && stop_age == a1_age_reg) || (stop2_valid && stop2_age == a1_age_reg);
+  wire a1_stopped = (stop_valid && stop_age == a1_age_reg) || (stop2_on && stop2_age == a1_age_reg);
   wire a1_accept = !a1_valid_reg || a2_accept;
   assign grp_ready = a1_accept;
 
@@ -209,7 +212,7 @@ module dvl_agen_elem_addr #(
 
   wire q_room;
   wire a2_flushed = flush_valid && age_younger(a2_age_reg, flush_age);
-  wire a2_stopped = (stop_valid && stop_age == a2_age_reg) || (stop2_valid && stop2_age == a2_age_reg);
+  wire a2_stopped = (stop_valid && stop_age == a2_age_reg) || (stop2_on && stop2_age == a2_age_reg);
   wire a2_go = a2_valid_reg && q_room;
   assign a2_accept = !a2_valid_reg || a2_go;
 
@@ -373,7 +376,7 @@ module dvl_agen_elem_addr #(
       .req_last(req_last),
       .req_dead(req_dead),
       .req_vaddr(req_vaddr),
-      .req_vend(req_vend),
+      .req_vend_ofs(req_vend_ofs),
       .req_elem(req_elem),
       .req_seg(req_seg),
       .req_field(req_field),

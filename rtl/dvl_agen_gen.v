@@ -64,7 +64,7 @@ module dvl_agen_gen #(
     req_last,
     req_dead,
     req_vaddr,
-    req_vend,
+    req_vend_ofs,
     req_elem,
     req_seg,
     req_field,
@@ -123,7 +123,7 @@ module dvl_agen_gen #(
   output req_last;
   output req_dead;
   output [63:0] req_vaddr;
-  output [63:0] req_vend;
+  output [5:0] req_vend_ofs;
   output [VL_W-1:0] req_elem;
   output [VL_W-1:0] req_seg;
   output [2:0] req_field;
@@ -217,6 +217,9 @@ module dvl_agen_gen #(
       for (j = 0; j < 64; j = j + 1) spread_mask[j] = window[j>>eew];
     end
   endfunction
+
+  // the second stop, a load's cancellation, never reaches a store generator
+  wire stop2_on = STORE == 0 && stop2_valid;
 
   // a fault or cancellation of a load turns its requests past stage 1 dead, so none reads after the pulse
   function automatic load_stop;
@@ -339,7 +342,7 @@ module dvl_agen_gen #(
   reg [PREG_W-1:0] mrd_preg_reg;
   reg [AGE_W-1:0] mrd_age_reg;
 
-  wire stop_hit = (stop_valid && stop_age == s1_age_reg) || (stop2_valid && stop2_age == s1_age_reg);
+  wire stop_hit = (stop_valid && stop_age == s1_age_reg) || (stop2_on && stop2_age == s1_age_reg);
   wire s1_squash = flush_valid && age_younger(s1_age_reg, flush_age);
   wire s1_stop_now = s1_stop_reg || stop_hit || (STORE == 0 && s1_squash);
   wire s1_end_mode = s1_end_only_reg || s1_stop_now;
@@ -499,7 +502,8 @@ module dvl_agen_gen #(
   assign mrd_valid = mrd_valid_reg;
   assign mrd_row   = mrd_row_reg;
   assign mrd_preg  = mrd_preg_reg;
-  assign mrd_age   = mrd_age_reg;
+  // only a store's held mask read is reported by age
+  assign mrd_age   = STORE != 0 ? mrd_age_reg : {AGE_W{1'b0}};
   assign mask_held = mout_reg + mdrop_reg;
 
   // stage 2: active bytes and element numbering
@@ -710,7 +714,7 @@ module dvl_agen_gen #(
   // out the other's fields
   assign req_dead = STORE == 0 && (s4_dead_reg || s4_flushed || load_stop(s4_age_reg));
   assign req_vaddr = s4_vaddr_reg;
-  assign req_vend = STORE != 0 ? {s4_vaddr_reg[63:6], s4_vend_ofs_reg} : 64'd0;
+  assign req_vend_ofs = STORE != 0 ? s4_vend_ofs_reg : 6'd0;
   assign req_elem = s4_elem_reg;
   assign req_seg = s4_segment_reg ? s4_seg_reg : s4_elem_reg;
   assign req_field = s4_field_reg;

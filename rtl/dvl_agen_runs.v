@@ -48,7 +48,7 @@ module dvl_agen_runs #(
     req_last,
     req_dead,
     req_vaddr,
-    req_vend,
+    req_vend_ofs,
     req_elem,
     req_seg,
     req_field,
@@ -108,7 +108,7 @@ module dvl_agen_runs #(
   output req_last;
   output req_dead;
   output [63:0] req_vaddr;
-  output [63:0] req_vend;
+  output [5:0] req_vend_ofs;
   output [VL_W-1:0] req_elem;
   output [VL_W-1:0] req_seg;
   output [2:0] req_field;
@@ -121,11 +121,14 @@ module dvl_agen_runs #(
 
   integer i;
 
+  // the second stop, a load's cancellation, never reaches a store generator
+  wire stop2_on = STORE == 0 && stop2_valid;
+
   // a stop also ends the op's queued groups, and a load's held request turns dead
   function automatic op_stop;
     input [AGE_W-1:0] age;
     begin
-      op_stop = (stop_valid && stop_age == age) || (stop2_valid && stop2_age == age);
+      op_stop = (stop_valid && stop_age == age) || (stop2_on && stop2_age == age);
     end
   endfunction
 
@@ -247,7 +250,7 @@ module dvl_agen_runs #(
   wire [AGE_W-1:0] op_age_now = g_start ? g_age : cur_age_reg;
   wire [1:0] op_eew_now = g_start ? g_eew : cur_eew_reg;
   wire op_live = !cur_done_reg || g_start;
-  wire b_stop_hit = (stop_valid && stop_age == op_age_now) || (stop2_valid && stop2_age == op_age_now);
+  wire b_stop_hit = (stop_valid && stop_age == op_age_now) || (stop2_on && stop2_age == op_age_now);
   wire b_flushed = flush_valid && age_younger(op_age_now, flush_age);
   wire g_mine = g_valid && (g_start || (!cur_done_reg && (!g_first || head_started_reg)));
   wire b_squash = (cur_dead_reg && !cur_done_reg) || b_flushed || (g_mine && g_dead);
@@ -534,7 +537,7 @@ module dvl_agen_runs #(
   // loads read no end address and stores drop squashed requests, so each side leaves out the other's field
   assign req_dead = STORE == 0 && (c_dead_reg || c_flushed || op_stop(c_age_reg));
   assign req_vaddr = c_vaddr_reg;
-  assign req_vend = STORE != 0 ? {c_vaddr_reg[63:6], c_vend_ofs_reg} : 64'd0;
+  assign req_vend_ofs = STORE != 0 ? c_vend_ofs_reg : 6'd0;
   assign req_elem = c_elem_reg;
   assign req_seg = c_segment_reg ? c_seg_reg : c_elem_reg;
   assign req_field = c_segment_reg ? c_field_reg : 3'd0;

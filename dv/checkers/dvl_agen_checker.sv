@@ -170,7 +170,7 @@ module dvl_agen_checker #(
       m_lrda_row
   ));
   a_port_bound :
-  assert property (order_count_reg <= 2 * DIR_ROWS);
+  assert property (int'(order_count_reg) <= 2 * DIR_ROWS);
   a_port_response :
   assert property (m_lrda_rvalid |-> order_count_reg != 0);
   a_held_load :
