@@ -489,6 +489,20 @@ in T2 waits there for its walk or for a free walk slot, and one whose lookup
 met an array write repeats its lookup from T2. Pass-1 requests send their
 result on ``p1_*`` and pass-2 requests on ``sp_*``.
 
+Pass-2 lines leave T2 through a queue of two entries. The head entry drives
+``sp_*`` from its register, and a line that T2 emits while the head is held
+waits in the second entry. T2 holds a pass-2 line only while both entries
+are full, so a line per cycle flows while the store buffer takes one per
+cycle, and ``sp_ready`` does no more than move the queue. A flush removes
+every entry younger than its age, and an entry left behind a removed head
+moves up.
+
+T1 moves into T2 when T2 is empty or can emit, whether or not a flush kills
+T2 in that cycle, so ``streq_ready`` depends only on registers of the store
+port and on ``rst``. A killed request that could not emit, such as one
+waiting for a walk, leaves T2 in the flush cycle and lets T1 in one cycle
+later.
+
 Pass 2 of a contiguous store is translated once per 4 KB page. The port
 takes a pass-2 LINE request with a byte map (``streq_emap`` = 0) as
 contiguous, because only the line walker sends byte maps and it sends the

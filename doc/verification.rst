@@ -1429,7 +1429,8 @@ sequences. The invariants that k-induction needs to close a proof are asserted
 as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla, except
 for ``dvl_tlb_fill`` and ``dvl_tlb_multi``, which ``abc pdr`` proves. PDR finds
 its own invariants, so these two harnesses read only the ports of ``dvl_tlb``
-and of its array instance, and the array registers.
+and of its array instance, the array registers and, to follow each pass-2 line
+from the store port's T2 to ``sp_*``, the emit and result of that T2.
 
 The deeper store buffer proofs, named in ``dv/formal/deep.txt``, are left out
 of ``make formal`` because they take longer than its budget. ``make
@@ -1667,6 +1668,13 @@ kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
      - invalidation
      - ``dvl_tlb_checker``: ``a_load_single``, ``a_store_single``,
        ``a_pass1_single``, ``a_store_owned``
+   * - every pass-2 line that the store port's T2 emits is offered on
+       ``sp_*`` in order, with the age, fill and line that T2 gave it,
+       until it is taken or a flush removes it, and the output queue never
+       takes a line when it is full
+     - ``dvl_tlb_multi``
+     - ordering, nothing lost
+     - ``dvl_tlb_checker``: ``a_sp_order``
    * - no walk starts for a page that two resident translations match, so a
        lookup that matched two entries flushes the arrays before its page is
        walked again
@@ -1887,6 +1895,11 @@ overlapped with the last response of the store before it. On the design
 after that change, with ``dvl_stb_bytes`` at depth 10, rows 15 to 19 were run
 again and are caught. Rows 20 to 26 were not run again.
 
+Rows 27 to 31 break the pass-2 output queue of the TLB store port. After the
+queue was added, rows 11 to 14 and 27 to 31 were run with ``FORMAL_JOBS=1`` on
+a shared machine and all nine are caught. Rows 11 and 13 were moved to the
+lines that their statements now occupy in ``rtl/dvl_tlb_ld.v``.
+
 Row 20 removes the outstanding-transaction term of ``st_aw_valid``. Both paths
 present the AW of a transaction only until its handshake, and the next one only
 after the response of the one before, in the cycle in which the term clears.
@@ -2009,6 +2022,26 @@ It matters once a path presents the next AW before the response, and
        EMUL is
      - ``dvl_stb_elem_bytes``
      - ``watch_own_byte``
+   * - 27
+     - T2 pushes a pass-2 line while the output queue is full
+     - ``dvl_tlb_multi``
+     - ``sp_order``
+   * - 28
+     - a flush leaves a held head entry on ``sp_*``
+     - ``dvl_tlb_multi``
+     - ``sp_order``
+   * - 29
+     - a flush leaves the second entry in the queue
+     - ``dvl_tlb_multi``
+     - ``sp_order``
+   * - 30
+     - the head takes the new line ahead of the waiting second entry
+     - ``dvl_tlb_multi``
+     - ``sp_order``
+   * - 31
+     - the second entry is dropped while the head is held
+     - ``dvl_tlb_multi``
+     - ``sp_room``
 
 The head proof takes an arrived beat as final, which the sequencer proof shows
 for non-idempotent slots. That proof needs the generator's beat order: a bounded

@@ -312,17 +312,19 @@ module dvl_tlb_st #(
 
   // store t2 conditions
   reg sp_valid_reg;
+  reg skid_valid_reg;
   // a line whose held page is dropped while it waits in t2 falls back on its own lookup
   wire st_reuse = s2_reuse_reg && hold_valid_reg;
   wire st_blocked = s2_wait_walk_reg || s2_wait_slot_reg || s2_retry_reg;
-  wire st_out_stall = s2_pass2_reg && sp_valid_reg && !sp_ready;
+  wire st_out_stall = s2_pass2_reg && sp_valid_reg && skid_valid_reg;
   wire st_translate = ((s2_kind_reg == `DVL_REQ_LINE) || (s2_kind_reg == `DVL_REQ_PREFETCH)) && !s2_fault_reg
       && !s2_bare_reg && !s2_noncanon_reg;
   wire st_bare_line = (s2_kind_reg == `DVL_REQ_LINE) && !s2_fault_reg && s2_bare_reg;
   wire st_need_walk = !st_reuse && ((st_translate && (s2_stale_reg || !s2_hit_reg))
       || (st_bare_line && s2_stale_reg));
   wire st_active = s2_valid_reg && !st_blocked && !st_kill_now;
-  wire st_emit = st_active && !st_need_walk && !st_out_stall;
+  wire st_can_emit = s2_valid_reg && !st_blocked && !st_need_walk && !st_out_stall;
+  wire st_emit = st_can_emit && !st_kill_now;
   wire st_miss = st_active && st_need_walk;
   wire s2_finish = s2_valid_reg && (st_kill_now || st_emit);
 
@@ -447,7 +449,10 @@ module dvl_tlb_st #(
   wire s1_reuse = s1_contig && !hold_drop && (hold_load ? s1_after_s2 : (s1_in_hold && !hold_kill));
 
   // store t1 and t2 registers
-  wire s1_advance = s1_valid_reg && (!s2_valid_reg || s2_finish);
+  // T1 moves on when T2 is empty or can emit, whether or not a flush kills T2. Leaving the flush
+  // compare and sp_ready out keeps streq_ready on registers alone, and a killed T2 that cannot
+  // emit frees a cycle later.
+  wire s1_advance = s1_valid_reg && (!s2_valid_reg || st_can_emit);
   assign streq_ready = !rst && (!s1_valid_reg || s1_advance);
   wire st_take = streq_valid && streq_ready;
   wire st_event = f1_valid && s2_wait_walk_reg && (f1_id == s2_walk_id_reg);
@@ -579,27 +584,61 @@ module dvl_tlb_st #(
   reg [SIG_IDX_W-1:0] p1_sig_idx_reg;
   reg [LINE_W-1:0] p1_pa_line_reg;
 
-  reg [AGE_W-1:0] sp_age_reg;
-  reg [`DVL_FILL_W-1:0] sp_fill_reg;
-  reg [`DVL_CAUSE_W-1:0] sp_cause_reg;
-  reg [LINE_W-1:0] sp_line_reg;
-  reg sp_ni_reg;
-  reg sp_last_reg;
-  reg [VL_W-1:0] sp_elem_reg;
-  reg [5:0] sp_ofs_reg;
-  reg [MAP_W-1:0] sp_map_reg;
-  reg [COUNT_W-1:0] sp_count_reg;
-  reg [1:0] sp_eew_reg;
-  reg sp_emap_reg;
-  reg [VL_W-1:0] sp_seg_reg;
-  reg [2:0] sp_field_reg;
-  reg [63:0] sp_vaddr_reg;
-  wire sp_kill = killed_by_flush(sp_age_reg, s_flush_valid, s_flush_age);
+  // pass-2 output queue, the head on sp_* and the skid entry behind it
+  localparam SP_W = AGE_W + `DVL_FILL_W + `DVL_CAUSE_W + LINE_W + 1 + 1 + VL_W + 6 + MAP_W + COUNT_W + 2 + 1
+      + VL_W + 3 + 64;
 
+  reg [SP_W-1:0] sp_head_reg;
+  reg [SP_W-1:0] skid_reg;
+
+  wire [SP_W-1:0] sp_entry = {
+    s2_age_reg,
+    st_fill,
+    st_cause,
+    st_line,
+    st_ni,
+    s2_last_reg,
+    s2_elem_reg,
+    s2_ofs_reg,
+    s2_map_reg,
+    s2_count_reg,
+    s2_eew_reg,
+    s2_emap_reg,
+    s2_seg_reg,
+    s2_field_reg,
+    s2_vaddr_reg
+  };
+
+  wire [AGE_W-1:0] skid_age = skid_reg[SP_W-1-:AGE_W];
+  wire sp_push = st_emit && s2_pass2_reg;
+  wire head_kill = killed_by_flush(sp_age, s_flush_valid, s_flush_age);
+  wire skid_kill = killed_by_flush(skid_age, s_flush_valid, s_flush_age);
+  wire head_keep = sp_valid_reg && !sp_ready && !head_kill;
+  wire skid_keep = skid_valid_reg && !skid_kill;
+
+  // T2 pushes only while the skid entry is empty, so a push goes to the head when the head
+  // leaves and to the skid entry when it stays, and a skid entry moves up as the head leaves.
+  always @(posedge clk) begin
+    if (rst) begin
+      sp_valid_reg   <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else if (head_keep) begin
+      skid_valid_reg <= skid_keep || sp_push;
+    end else begin
+      sp_valid_reg   <= skid_keep || sp_push;
+      skid_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!head_keep) sp_head_reg <= skid_keep ? skid_reg : sp_entry;
+    if (sp_push) skid_reg <= sp_entry;
+  end
+
+  // pass-1 result
   always @(posedge clk) begin
     if (rst) begin
       p1_valid_reg <= 1'b0;
-      sp_valid_reg <= 1'b0;
     end else begin
       p1_valid_reg <= st_emit && !s2_pass2_reg;
       if (st_emit && !s2_pass2_reg) begin
@@ -613,26 +652,6 @@ module dvl_tlb_st #(
         p1_va_hi_reg <= s2_vend_reg;
         p1_sig_idx_reg <= st_sig_idx;
         p1_pa_line_reg <= st_line;
-      end
-      if (st_emit && s2_pass2_reg) begin
-        sp_valid_reg <= 1'b1;
-        sp_age_reg <= s2_age_reg;
-        sp_fill_reg <= st_fill;
-        sp_cause_reg <= st_cause;
-        sp_line_reg <= st_line;
-        sp_ni_reg <= st_ni;
-        sp_last_reg <= s2_last_reg;
-        sp_elem_reg <= s2_elem_reg;
-        sp_ofs_reg <= s2_ofs_reg;
-        sp_map_reg <= s2_map_reg;
-        sp_count_reg <= s2_count_reg;
-        sp_eew_reg <= s2_eew_reg;
-        sp_emap_reg <= s2_emap_reg;
-        sp_seg_reg <= s2_seg_reg;
-        sp_field_reg <= s2_field_reg;
-        sp_vaddr_reg <= s2_vaddr_reg;
-      end else if (sp_valid_reg && (sp_ready || sp_kill)) begin
-        sp_valid_reg <= 1'b0;
       end
     end
   end
@@ -650,25 +669,27 @@ module dvl_tlb_st #(
   assign p1_sig_idx = p1_sig_idx_reg;
   assign p1_pa_line = p1_pa_line_reg;
   assign sp_valid = sp_valid_reg;
-  assign sp_age = sp_age_reg;
-  assign sp_fill = sp_fill_reg;
-  assign sp_cause = sp_cause_reg;
-  assign sp_line = sp_line_reg;
-  assign sp_ni = sp_ni_reg;
-  assign sp_last = sp_last_reg;
-  assign sp_elem = sp_elem_reg;
-  assign sp_ofs = sp_ofs_reg;
-  assign sp_map = sp_map_reg;
-  assign sp_count = sp_count_reg;
-  assign sp_eew = sp_eew_reg;
-  assign sp_emap = sp_emap_reg;
-  assign sp_seg = sp_seg_reg;
-  assign sp_field = sp_field_reg;
-  assign sp_vaddr = sp_vaddr_reg;
+  assign {
+    sp_age,
+    sp_fill,
+    sp_cause,
+    sp_line,
+    sp_ni,
+    sp_last,
+    sp_elem,
+    sp_ofs,
+    sp_map,
+    sp_count,
+    sp_eew,
+    sp_emap,
+    sp_seg,
+    sp_field,
+    sp_vaddr
+  } = sp_head_reg;
 
   assign s2_valid = s2_valid_reg;
   assign s2_way = s2_way_reg;
   assign s2_sp = s2_sp_reg;
-  assign busy = s1_valid_reg || s2_valid_reg || sp_valid_reg || p1_valid_reg;
+  assign busy = s1_valid_reg || s2_valid_reg || sp_valid_reg || skid_valid_reg || p1_valid_reg;
 
 endmodule

@@ -77,6 +77,8 @@ module dvl_tlb_checker #(
     input [     AGE_W-1:0] st_age,
     input [          51:0] st_vpage,
     input                  st_reuse,
+    input [`DVL_FILL_W-1:0] st_fill,
+    input [     LINE_W-1:0] st_line,
     input                  st_fault,
     input [    LINE_W-7:0] st_page,
     input                  st_ni,
@@ -570,24 +572,58 @@ module dvl_tlb_checker #(
 
   wire bare_mode = (csr_satp_mode == `DVL_SATP_BARE) || (csr_priv == `DVL_PRIV_M);
   bit tk_held;
-  bit sp_held;
+  bit sp_enter;
+  bit sp_enter_live;
   bit sp_reused;
   bit walk_held;
   bit [SEL_W-1:0] load_select;
   bit [SEL_W-1:0] store_select;
 
+  // a pass-2 line counts as a result when it enters the output queue, in the cycle after t2
   always @(posedge clk) begin
     tk_held <= !rst && tk_valid && !tk_ready_in;
-    sp_held <= !rst && sp_valid && !sp_ready_in;
-    if (st_emit && st_pass2) sp_reused <= st_reuse;
+    sp_enter <= !rst && st_emit && st_pass2;
+    sp_enter_live <= st_fill == `DVL_FILL_LIVE;
+    sp_reused <= st_reuse;
     walk_held <= !rst && m_ptw_req_valid && !walk_ready_in;
     load_select <= {read_sp[0+:TLB_SP], read_way[0+:TLB_WAYS]};
     store_select <= {read_sp[TLB_SP+:TLB_SP], read_way[TLB_WAYS+:TLB_WAYS]};
   end
 
   wire tk_new = tk_valid && !tk_held;
-  wire sp_new = sp_valid && !sp_held;
-  wire store_out = p1_valid || sp_new;
+  wire store_out = p1_valid || sp_enter;
+
+  // The pass-2 lines that t2 emits leave on sp_* in order, each until it is taken or a flush
+  // kills it, with the fill and line that t2 gave it.
+  typedef struct packed {
+    bit [AGE_W-1:0] age;
+    bit [`DVL_FILL_W-1:0] fill;
+    bit [LINE_W-1:0] line;
+  } sp_line_t;
+
+  sp_line_t sp_lines[$];
+  sp_line_t sp_expect;
+  bit sp_expect_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sp_lines.delete();
+    end else begin
+      if (sp_valid && sp_ready_in && sp_lines.size() > 0) void'(sp_lines.pop_front());
+      if (flush_in) begin
+        sp_line_t kept[$];
+        kept.delete();
+        foreach (sp_lines[i]) if (!age_younger(sp_lines[i].age, flush_age_in)) kept.push_back(sp_lines[i]);
+        sp_lines = kept;
+      end
+      if (st_emit && st_pass2) sp_lines.push_back('{age: st_age, fill: st_fill, line: st_line});
+    end
+    sp_expect_valid <= !rst && sp_lines.size() > 0;
+    sp_expect <= (sp_lines.size() > 0) ? sp_lines[0] : '0;
+  end
+
+  a_sp_order: assert property (sp_valid == sp_expect_valid && (!sp_valid || (sp_age == sp_expect.age
+      && sp_fill == sp_expect.fill && sp_line == sp_expect.line)));
 
   // store requests from acceptance to their result, in order, so that a pass-1 result can be
   // told from an end marker
@@ -621,7 +657,7 @@ module dvl_tlb_checker #(
   a_store_owned: assert property (store_out |-> store_head_valid);
   a_load_single: assert property (tk_new && tk_fill == `DVL_FILL_LIVE && !bare_mode |-> one_hot(load_select));
   // a contiguous pass-2 line that takes its op's held page has no lookup of its own
-  a_store_single: assert property (sp_new && sp_fill == `DVL_FILL_LIVE && !bare_mode && !sp_reused
+  a_store_single: assert property (sp_enter && sp_enter_live && !bare_mode && !sp_reused
       |-> one_hot(store_select));
   a_pass1_single: assert property (p1_valid && !p1_fault && store_head_line && !bare_mode |-> one_hot(store_select));
   a_walk_after_flush: assert property (m_ptw_req_valid && !walk_held |->
@@ -701,6 +737,8 @@ bind dvl_tlb dvl_tlb_checker #(
     .st_age(u_st.s2_age_reg),
     .st_vpage(u_st.s2_vaddr_reg[63:12]),
     .st_reuse(u_st.st_reuse),
+    .st_fill(u_st.st_fill),
+    .st_line(u_st.st_line),
     .st_fault(u_st.st_fault),
     .st_page(u_st.st_line[LINE_W-1:6]),
     .st_ni(u_st.st_ni),

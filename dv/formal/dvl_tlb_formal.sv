@@ -489,8 +489,9 @@ module dvl_tlb_formal #(
     end
   end
 `else
-  // store requests from acceptance to their result (t1, t2 and the result register), oldest
-  // first, so that a pass-1 result can be told from an end marker
+  // store requests from acceptance to their result (t1, t2 and the result register or the entry
+  // into the pass-2 output queue), oldest first, so that a pass-1 result can be told from an end
+  // marker
   localparam STORE_DEPTH = 3;
 
   reg [STORE_DEPTH-1:0] store_valid_reg;
@@ -502,22 +503,77 @@ module dvl_tlb_formal #(
 
   wire bare_mode = (csr_satp_mode == `DVL_SATP_BARE) || (csr_priv == `DVL_PRIV_M);
   reg tk_held;
-  reg sp_held;
+  reg sp_enter;
+  reg sp_enter_live;
   reg sp_reused;
   reg [SEL_W-1:0] load_select;
   reg [SEL_W-1:0] store_select;
+  wire sp_push = dut.u_st.st_emit && dut.u_st.s2_pass2_reg;
 
   always @(posedge clk) begin
     tk_held <= check && tk_valid && !tk_ready;
-    sp_held <= check && sp_valid && !sp_ready;
-    if (dut.u_st.st_emit) sp_reused <= dut.u_st.st_reuse;
+    sp_enter <= check && sp_push;
+    sp_enter_live <= dut.u_st.st_fill == `DVL_FILL_LIVE;
+    sp_reused <= dut.u_st.st_reuse;
     load_select <= {read_sp[0+:TLB_SP], read_way[0+:TLB_WAYS]};
     store_select <= {read_sp[TLB_SP+:TLB_SP], read_way[TLB_WAYS+:TLB_WAYS]};
   end
 
   wire tk_new = tk_valid && !tk_held;
-  wire sp_new = sp_valid && !sp_held;
-  wire store_out = p1_valid || sp_new;
+  wire store_out = p1_valid || sp_enter;
+
+  // pass-2 lines from t2 to sp_*, in order, each until it is taken or a flush kills it
+  localparam SP_DEPTH = 2;
+
+  reg [SP_DEPTH-1:0] line_valid_reg;
+  reg [SP_DEPTH*AGE_W-1:0] line_age_reg;
+  reg [SP_DEPTH*`DVL_FILL_W-1:0] line_fill_reg;
+  reg [SP_DEPTH*LINE_W-1:0] line_pa_reg;
+  reg [SP_DEPTH-1:0] line_valid_next;
+  reg [SP_DEPTH*AGE_W-1:0] line_age_next;
+  reg [SP_DEPTH*`DVL_FILL_W-1:0] line_fill_next;
+  reg [SP_DEPTH*LINE_W-1:0] line_pa_next;
+  reg line_room;
+
+  integer l;
+  integer lines_kept;
+
+  always @* begin
+    line_valid_next = {SP_DEPTH{1'b0}};
+    line_age_next = line_age_reg;
+    line_fill_next = line_fill_reg;
+    line_pa_next = line_pa_reg;
+    lines_kept = 0;
+    for (l = 0; l < SP_DEPTH; l = l + 1) begin
+      if (line_valid_reg[l] && !(sp_ready && l == 0) && !(s_flush_valid && age_younger(
+              line_age_reg[l*AGE_W+:AGE_W], s_flush_age
+          ))) begin
+        line_valid_next[lines_kept] = 1'b1;
+        line_age_next[lines_kept*AGE_W+:AGE_W] = line_age_reg[l*AGE_W+:AGE_W];
+        line_fill_next[lines_kept*`DVL_FILL_W+:`DVL_FILL_W] = line_fill_reg[l*`DVL_FILL_W+:`DVL_FILL_W];
+        line_pa_next[lines_kept*LINE_W+:LINE_W] = line_pa_reg[l*LINE_W+:LINE_W];
+        lines_kept = lines_kept + 1;
+      end
+    end
+    line_room = lines_kept < SP_DEPTH;
+    if (sp_push && line_room) begin
+      line_valid_next[lines_kept] = 1'b1;
+      line_age_next[lines_kept*AGE_W+:AGE_W] = dut.u_st.s2_age_reg;
+      line_fill_next[lines_kept*`DVL_FILL_W+:`DVL_FILL_W] = dut.u_st.st_fill;
+      line_pa_next[lines_kept*LINE_W+:LINE_W] = dut.u_st.st_line;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      line_valid_reg <= {SP_DEPTH{1'b0}};
+    end else begin
+      line_valid_reg <= line_valid_next;
+      line_age_reg   <= line_age_next;
+      line_fill_reg  <= line_fill_next;
+      line_pa_reg    <= line_pa_next;
+    end
+  end
 
   integer e;
   integer kept;
@@ -565,11 +621,17 @@ module dvl_tlb_formal #(
       if (streq_valid && streq_ready)
         store_room : assert (!store_valid_reg[STORE_DEPTH-1] || store_out);
 
+      // every pass-2 line emitted leaves on sp_* in order, with the age, fill and line of t2
+      if (sp_push) sp_room : assert (line_room);
+      sp_order :
+      assert (sp_valid == line_valid_reg[0] && (!sp_valid || (sp_age == line_age_reg[0+:AGE_W]
+          && sp_fill == line_fill_reg[0+:`DVL_FILL_W] && sp_line == line_pa_reg[0+:LINE_W])));
+
       // a translated result comes only from a lookup that matched exactly one entry, except a
       // contiguous pass-2 line that takes the page its op held from such a lookup
       if (tk_new && tk_fill == `DVL_FILL_LIVE && !bare_mode)
         load_single : assert (one_hot(load_select));
-      if (sp_new && sp_fill == `DVL_FILL_LIVE && !bare_mode && !sp_reused)
+      if (sp_enter && sp_enter_live && !bare_mode && !sp_reused)
         store_single : assert (one_hot(store_select));
       if (p1_valid && !p1_fault && store_line && !bare_mode)
         pass1_single : assert (one_hot(store_select));
