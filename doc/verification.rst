@@ -1898,7 +1898,10 @@ again and are caught. Rows 20 to 26 were not run again.
 Rows 27 to 31 break the pass-2 output queue of the TLB store port. After the
 queue was added, rows 11 to 14 and 27 to 31 were run with ``FORMAL_JOBS=1`` on
 a shared machine and all nine are caught. Rows 11 and 13 were moved to the
-lines that their statements now occupy in ``rtl/dvl_tlb_ld.v``.
+lines that their statements now occupy in ``rtl/dvl_tlb_ld.v``. The store
+buffer takes a flushed line in the cycle of the flush, so no simulation flushes
+a head entry that ``sp_ready`` holds, and row 28 is caught by the proof alone
+(``store_flush`` on seed 419 and ``unit_tlb`` on seed 1 pass with it applied).
 
 Row 20 removes the outstanding-transaction term of ``st_aw_valid``. Both paths
 present the AW of a transaction only until its handshake, and the next one only
