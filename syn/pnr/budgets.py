@@ -195,10 +195,11 @@ def main():
         if not changed:
             break
 
-    # a combinational path through a unit is given what lies between its two arrivals
+    # a combinational path through a unit is given what lies between its two arrivals, to within
+    # the half picosecond at which the loop above stops
     tight = []
     for source, target, delay, unit in edges:
-        if source in arrival and target in arrival and arrival[target] - arrival[source] < delay + args.through:
+        if source in arrival and target in arrival and arrival[target] - arrival[source] < delay + args.through - 0.5:
             tight.append((unit, source, target, delay, arrival[target] - arrival[source]))
 
     lines = [

@@ -3,7 +3,7 @@
 # for an input and the cycle less it for an output
 set budget_arrival {
   opq {
-    agen_ld_ready 1595
+    agen_ld_ready 1518
     idle 984
     ld_cpl_age 1168
     ld_cpl_cause 1737
@@ -13,24 +13,24 @@ set budget_arrival {
     ld_cpl_valid 1067
     ld_cpl_vl 1657
     ld_cpl_vstart 1737
-    ld_op_age 1194
-    ld_op_base 1882
-    ld_op_eew 1594
+    ld_op_age 1216
+    ld_op_base 1892
+    ld_op_eew 1518
     ld_op_emul 1957
-    ld_op_evl 1297
-    ld_op_ieew 1659
+    ld_op_evl 1296
+    ld_op_ieew 1634
     ld_op_iemul 2110
-    ld_op_mode 1149
-    ld_op_nf 1091
+    ld_op_mode 1000
+    ld_op_nf 970
     ld_op_stride 1872
-    ld_op_v0 1973
+    ld_op_v0 1959
     ld_op_vd 1957
-    ld_op_vm 1162
+    ld_op_vm 1036
     ld_op_vma 1924
-    ld_op_vs2 1977
-    ld_op_vstart 1094
+    ld_op_vs2 1964
+    ld_op_vstart 1124
     ld_op_vta 1939
-    ld_start 1937
+    ld_start 1860
     m_cpl_age 727
     m_cpl_cause 720
     m_cpl_ready 500
@@ -40,7 +40,7 @@ set budget_arrival {
     m_cpl_valid 726
     m_cpl_vl 720
     m_cpl_vstart 720
-    p1_cause 1542
+    p1_cause 1541
     p1_elem 1517
     p1_fault 1460
     p1_last 1460
@@ -77,14 +77,14 @@ set budget_arrival {
     s_uop_vstart 500
     s_uop_vta 500
     s_uop_width 500
-    sq_many 810
-    sq_page 647
-    sq_page_hi 606
-    sq_page_lo 626
-    sq_page_valid 770
-    sq_sig 670
-    sq_sig_age 782
-    sq_sig_valid 895
+    sq_many 769
+    sq_page 553
+    sq_page_hi 600
+    sq_page_lo 620
+    sq_page_valid 721
+    sq_sig 606
+    sq_sig_age 845
+    sq_sig_valid 883
     st_cpl_age 1072
     st_cpl_cause 1735
     st_cpl_ready 2121
@@ -92,159 +92,159 @@ set budget_arrival {
     st_cpl_tval 1754
     st_cpl_valid 1709
     st_cpl_vstart 1706
-    st_op_age 1036
-    st_op_base 1629
-    st_op_eew 1326
+    st_op_age 1068
+    st_op_base 1641
+    st_op_eew 1283
     st_op_emul 1894
-    st_op_evl 697
-    st_op_ieew 1416
+    st_op_evl 711
+    st_op_ieew 1408
     st_op_iemul 1894
-    st_op_limit 813
-    st_op_mode 1069
-    st_op_nf 819
-    st_op_pass2 580
-    st_op_ready 2339
-    st_op_sq 1315
+    st_op_limit 828
+    st_op_mode 1061
+    st_op_nf 849
+    st_op_pass2 593
+    st_op_ready 1991
+    st_op_sq 1316
     st_op_stride 1687
-    st_op_v0 1715
-    st_op_valid 863
-    st_op_vm 1046
-    st_op_vs2 1722
-    st_op_vstart 804
-    sth_age 437
+    st_op_v0 1716
+    st_op_valid 804
+    st_op_vm 1007
+    st_op_vs2 1787
+    st_op_vstart 870
+    sth_age 841
     sth_committed 1216
     sth_eew 1946
     sth_emul 1379
     sth_mode 1946
-    sth_nf 406
+    sth_nf 580
     sth_sq 1517
-    sth_valid 332
+    sth_valid 700
     sth_vhi 920
     sth_vs3 1422
-    wbq_ready 932
+    wbq_ready 912
   }
   agen {
-    agen_ld_ready 1595
+    agen_ld_ready 1518
     cancel_age 408
-    cancel_valid 408
-    idle 1338
+    cancel_valid 412
+    idle 1346
     ld_fault_age 408
-    ld_fault_valid 409
-    ld_op_age 1194
-    ld_op_base 1882
-    ld_op_eew 1594
+    ld_fault_valid 412
+    ld_op_age 1216
+    ld_op_base 1892
+    ld_op_eew 1518
     ld_op_emul 1957
-    ld_op_evl 1297
-    ld_op_ieew 1659
+    ld_op_evl 1296
+    ld_op_ieew 1634
     ld_op_iemul 2110
-    ld_op_mode 1149
-    ld_op_nf 1091
+    ld_op_mode 1000
+    ld_op_nf 970
     ld_op_stride 1872
-    ld_op_v0 1973
-    ld_op_vm 1162
-    ld_op_vs2 1977
-    ld_op_vstart 1094
-    ld_start 1937
-    ldreq_age 1303
-    ldreq_dead 2047
-    ldreq_kind 1848
-    ldreq_ready 956
-    ldreq_slot 1425
-    ldreq_vaddr 2093
-    ldreq_valid 1608
-    m_lrda_preg 1184
+    ld_op_v0 1959
+    ld_op_vm 1036
+    ld_op_vs2 1964
+    ld_op_vstart 1124
+    ld_start 1860
+    ldreq_age 1285
+    ldreq_dead 2014
+    ldreq_kind 1930
+    ldreq_ready 1116
+    ldreq_slot 1414
+    ldreq_vaddr 2088
+    ldreq_valid 1669
+    m_lrda_preg 1241
     m_lrda_rdata 500
     m_lrda_ready 500
-    m_lrda_row 1171
+    m_lrda_row 1196
     m_lrda_rvalid 500
-    m_lrda_valid 970
+    m_lrda_valid 1017
     rst 500
     s_flush_age 500
     s_flush_valid 500
-    slot_alloc_ready 656
-    slot_alloc_valid 1661
-    slot_pl_beats 1985
-    slot_pl_count 1845
-    slot_pl_eew 1845
-    slot_pl_elem 1847
-    slot_pl_emap 1286
-    slot_pl_field 1819
-    slot_pl_kind 1769
-    slot_pl_last 1806
-    slot_pl_map 1847
-    slot_pl_ofs 1811
-    slot_pl_seg 1827
-    slot_pl_vline 1811
-    slot_tail 1236
-    st_op_age 1036
-    st_op_base 1629
-    st_op_eew 1326
+    slot_alloc_ready 764
+    slot_alloc_valid 1762
+    slot_pl_beats 1987
+    slot_pl_count 1836
+    slot_pl_eew 1839
+    slot_pl_elem 1839
+    slot_pl_emap 1292
+    slot_pl_field 1846
+    slot_pl_kind 1797
+    slot_pl_last 1839
+    slot_pl_map 1869
+    slot_pl_ofs 1881
+    slot_pl_seg 1854
+    slot_pl_vline 1881
+    slot_tail 1226
+    st_op_age 1068
+    st_op_base 1641
+    st_op_eew 1283
     st_op_emul 1894
-    st_op_evl 697
-    st_op_ieew 1416
+    st_op_evl 711
+    st_op_ieew 1408
     st_op_iemul 1894
-    st_op_limit 813
-    st_op_mode 1069
-    st_op_nf 819
-    st_op_pass2 580
-    st_op_ready 2339
-    st_op_sq 1315
+    st_op_limit 828
+    st_op_mode 1061
+    st_op_nf 849
+    st_op_pass2 593
+    st_op_ready 1991
+    st_op_sq 1316
     st_op_stride 1687
-    st_op_v0 1715
-    st_op_valid 863
-    st_op_vm 1046
-    st_op_vs2 1722
-    st_op_vstart 804
-    st_read_age 779
-    st_read_valid 709
+    st_op_v0 1716
+    st_op_valid 804
+    st_op_vm 1007
+    st_op_vs2 1787
+    st_op_vstart 870
+    st_read_age 768
+    st_read_valid 760
     st_stop_age 408
     st_stop_valid 407
-    streq_age 1163
-    streq_count 1678
-    streq_eew 1678
-    streq_elem 1681
-    streq_emap 1326
-    streq_field 1688
-    streq_kind 1622
-    streq_last 1622
-    streq_map 1681
-    streq_ofs 1684
-    streq_pass2 1622
-    streq_ready 1270
-    streq_seg 1638
-    streq_sq 1622
-    streq_vaddr 1739
-    streq_valid 1284
-    streq_vend 1739
+    streq_age 1080
+    streq_count 1680
+    streq_eew 1680
+    streq_elem 1682
+    streq_emap 1327
+    streq_field 1689
+    streq_kind 1623
+    streq_last 1623
+    streq_map 1682
+    streq_ofs 1685
+    streq_pass2 1623
+    streq_ready 944
+    streq_seg 1645
+    streq_sq 1623
+    streq_vaddr 1740
+    streq_valid 1355
+    streq_vend 1741
   }
   tlb {
     cancel_age 408
-    cancel_valid 408
+    cancel_valid 412
     csr_asid 500
     csr_mxr 500
     csr_priv 500
     csr_satp_mode 500
     csr_sum 500
-    idle 1186
+    idle 1110
     ld_fault_age 408
-    ld_fault_valid 409
-    ldreq_age 1303
-    ldreq_dead 2047
-    ldreq_kind 1848
-    ldreq_ready 956
-    ldreq_slot 1425
-    ldreq_vaddr 2093
-    ldreq_valid 1608
+    ld_fault_valid 412
+    ldreq_age 1285
+    ldreq_dead 2014
+    ldreq_kind 1930
+    ldreq_ready 1116
+    ldreq_slot 1414
+    ldreq_vaddr 2088
+    ldreq_valid 1669
     m_ptw_req_id 784
     m_ptw_req_ready 500
-    m_ptw_req_valid 916
+    m_ptw_req_valid 923
     m_ptw_req_vpn 728
     m_ptw_rsp_id 500
     m_ptw_rsp_level 500
     m_ptw_rsp_pte 500
     m_ptw_rsp_status 500
     m_ptw_rsp_valid 500
-    p1_cause 1542
+    p1_cause 1541
     p1_elem 1517
     p1_fault 1460
     p1_last 1460
@@ -259,8 +259,8 @@ set budget_arrival {
     rst 500
     s_apb_paddr 500
     s_apb_penable 500
-    s_apb_prdata 1603
-    s_apb_pready 1457
+    s_apb_prdata 1607
+    s_apb_pready 1506
     s_apb_psel 500
     s_apb_pslverr 500
     s_apb_pwdata 500
@@ -270,66 +270,66 @@ set budget_arrival {
     s_flush_age 500
     s_flush_valid 500
     s_sfence_asid 500
-    s_sfence_ready 1301
+    s_sfence_ready 1338
     s_sfence_rs1_valid 500
     s_sfence_rs2_valid 500
     s_sfence_vaddr 500
     s_sfence_valid 500
-    slot_head 934
-    sp_age 131
-    sp_cause 1418
+    slot_head 956
+    sp_age 510
+    sp_cause 1419
     sp_count 509
     sp_eew 499
-    sp_elem 518
-    sp_emap 175
+    sp_elem 517
+    sp_emap 573
     sp_field 544
-    sp_fill 169
+    sp_fill 692
     sp_last 1244
     sp_line 1332
     sp_map 593
     sp_ni 1330
     sp_ofs 1128
-    sp_ready 952
+    sp_ready 1929
     sp_seg 905
-    sp_vaddr 607
-    sp_valid 881
-    sq_many 810
-    sq_page 647
-    sq_page_hi 606
-    sq_page_lo 626
-    sq_page_valid 770
-    sq_sig 670
-    sq_sig_age 782
-    sq_sig_valid 895
-    streq_age 1163
-    streq_count 1678
-    streq_eew 1678
-    streq_elem 1681
-    streq_emap 1326
-    streq_field 1688
-    streq_kind 1622
-    streq_last 1622
-    streq_map 1681
-    streq_ofs 1684
-    streq_pass2 1622
-    streq_ready 1270
-    streq_seg 1638
-    streq_sq 1622
-    streq_vaddr 1739
-    streq_valid 1284
-    streq_vend 1739
+    sp_vaddr 606
+    sp_valid 882
+    sq_many 769
+    sq_page 553
+    sq_page_hi 600
+    sq_page_lo 620
+    sq_page_valid 721
+    sq_sig 606
+    sq_sig_age 845
+    sq_sig_valid 883
+    streq_age 1080
+    streq_count 1680
+    streq_eew 1680
+    streq_elem 1682
+    streq_emap 1327
+    streq_field 1689
+    streq_kind 1623
+    streq_last 1623
+    streq_map 1682
+    streq_ofs 1685
+    streq_pass2 1623
+    streq_ready 944
+    streq_seg 1645
+    streq_sq 1623
+    streq_vaddr 1740
+    streq_valid 1355
+    streq_vend 1741
     tk_age 868
     tk_cause 1323
     tk_fill 1162
     tk_line 1323
     tk_ni 1323
     tk_ready 412
-    tk_slot 1322
+    tk_slot 1323
     tk_valid 1117
   }
   trk {
     cancel_age 408
-    cancel_valid 408
+    cancel_valid 412
     idle 1150
     ld_ar_addr 1253
     ld_ar_id 1285
@@ -348,22 +348,22 @@ set budget_arrival {
     s_commit_valid 500
     s_flush_age 500
     s_flush_valid 500
-    slot_alloc_ready 656
-    slot_alloc_valid 1661
-    slot_head 934
-    slot_pl_beats 1985
-    slot_pl_count 1845
-    slot_pl_eew 1845
-    slot_pl_elem 1847
-    slot_pl_emap 1286
-    slot_pl_field 1819
-    slot_pl_kind 1769
-    slot_pl_last 1806
-    slot_pl_map 1847
-    slot_pl_ofs 1811
-    slot_pl_seg 1827
-    slot_pl_vline 1811
-    slot_tail 1236
+    slot_alloc_ready 764
+    slot_alloc_valid 1762
+    slot_head 956
+    slot_pl_beats 1987
+    slot_pl_count 1836
+    slot_pl_eew 1839
+    slot_pl_elem 1839
+    slot_pl_emap 1292
+    slot_pl_field 1846
+    slot_pl_kind 1797
+    slot_pl_last 1839
+    slot_pl_map 1869
+    slot_pl_ofs 1881
+    slot_pl_seg 1854
+    slot_pl_vline 1881
+    slot_tail 1226
     st_wdone_first 663
     st_wdone_last 613
     st_wdone_page 603
@@ -374,7 +374,7 @@ set budget_arrival {
     tk_line 1323
     tk_ni 1323
     tk_ready 412
-    tk_slot 1322
+    tk_slot 1323
     tk_valid 1117
     wb_beat 411
     wb_beat_last 838
@@ -398,7 +398,7 @@ set budget_arrival {
   }
   ldal {
     cancel_age 408
-    cancel_valid 408
+    cancel_valid 412
     idle 984
     ld_cpl_age 1168
     ld_cpl_cause 1737
@@ -408,18 +408,18 @@ set budget_arrival {
     ld_cpl_valid 1067
     ld_cpl_vl 1657
     ld_cpl_vstart 1737
-    ld_op_age 1194
-    ld_op_eew 1594
+    ld_op_age 1216
+    ld_op_eew 1518
     ld_op_emul 1957
-    ld_op_evl 1297
-    ld_op_mode 1149
-    ld_op_nf 1091
+    ld_op_evl 1296
+    ld_op_mode 1000
+    ld_op_nf 970
     ld_op_vd 1957
-    ld_op_vm 1162
+    ld_op_vm 1036
     ld_op_vma 1924
-    ld_op_vstart 1094
+    ld_op_vstart 1124
     ld_op_vta 1939
-    ld_start 1937
+    ld_start 1860
     m_lwr_be 720
     m_lwr_data 720
     m_lwr_preg 720
@@ -448,7 +448,7 @@ set budget_arrival {
     wb_pl_vline 1330
     wb_ready 1816
     wb_valid 681
-    wbq_ready 932
+    wbq_ready 912
   }
   stb {
     idle 1141
@@ -461,23 +461,23 @@ set budget_arrival {
     rst 500
     s_flush_age 500
     s_flush_valid 500
-    sp_age 131
-    sp_cause 1418
+    sp_age 510
+    sp_cause 1419
     sp_count 509
     sp_eew 499
-    sp_elem 518
-    sp_emap 175
+    sp_elem 517
+    sp_emap 573
     sp_field 544
-    sp_fill 169
+    sp_fill 692
     sp_last 1244
     sp_line 1332
     sp_map 593
     sp_ni 1330
     sp_ofs 1128
-    sp_ready 952
+    sp_ready 1929
     sp_seg 905
-    sp_vaddr 607
-    sp_valid 881
+    sp_vaddr 606
+    sp_valid 882
     st_aw_addr 2035
     st_aw_len 1845
     st_aw_ready 1066
@@ -494,8 +494,8 @@ set budget_arrival {
     st_cpl_tval 1754
     st_cpl_valid 1709
     st_cpl_vstart 1706
-    st_read_age 779
-    st_read_valid 709
+    st_read_age 768
+    st_read_valid 760
     st_stop_age 408
     st_stop_valid 407
     st_w_data 2107
@@ -506,14 +506,14 @@ set budget_arrival {
     st_wdone_last 613
     st_wdone_page 603
     st_wdone_valid 1022
-    sth_age 437
+    sth_age 841
     sth_committed 1216
     sth_eew 1946
     sth_emul 1379
     sth_mode 1946
-    sth_nf 406
+    sth_nf 580
     sth_sq 1517
-    sth_valid 332
+    sth_valid 700
     sth_vhi 920
     sth_vs3 1422
   }
