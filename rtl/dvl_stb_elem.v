@@ -144,6 +144,8 @@ module dvl_stb_elem #(
   integer j;
 
   reg [1:0] eew_reg;
+  reg [2:0] nf_reg;
+  reg [1:0] emul_reg;
 
   // intake, where a byte-map line of a segment op is cut into runs of eight elements
   reg ir_valid_reg;
@@ -182,7 +184,7 @@ module dvl_stb_elem #(
   wire part_last = ir_emap_reg || {part_next, 3'b000} >= ir_count_reg;
 
   // segment and field of every entry, stepped from those of the first
-  wire [62:0] run_split = step_fields(ir_field_reg, sth_nf);
+  wire [62:0] run_split = step_fields(ir_field_reg, nf_reg);
   wire [RUN_MAX*3+2:0] run_field = run_split[26:0];
   wire [RUN_MAX*CNT_W+CNT_W-1:0] run_step = run_split[62:27];
 
@@ -207,7 +209,7 @@ module dvl_stb_elem #(
     for (i = 0; i < RUN_MAX; i = i + 1) begin
       entry_seg = dr_seg_reg + {{VL_W - CNT_W{1'b0}}, dr_step_reg[i*CNT_W+:CNT_W]};
       entry_seg_bytes = {3'b000, entry_seg} << eew_reg;
-      field_regs = {3'b000, dr_field_reg[i*3+:3]} << sth_emul;
+      field_regs = {3'b000, dr_field_reg[i*3+:3]} << emul_reg;
       dr_group[i*GB_W+:GB_W] = {field_regs[2:0], {VLENB_LOG{1'b0}}} + entry_seg_bytes[GB_W-1:0];
     end
   end
@@ -276,7 +278,7 @@ module dvl_stb_elem #(
   wire [CNT_W-1:0] last_step = dr_step_reg[last*CNT_W+:CNT_W];
   wire [7:0] last_next = {2'b00, last_ofs} + (8'd1 << eew_reg);
   wire [7:0] last_end = {2'b00, last_ofs}
-      + (({5'd0, sth_nf - dr_field_reg[last*3+:3]} + 8'd1) << eew_reg);
+      + (({5'd0, nf_reg - dr_field_reg[last*3+:3]} + 8'd1) << eew_reg);
   wire last_over = last_end > 8'd64;
   wire straddle = last_over && !page_last;
   wire [63:0] tail_from = last_next[7:6] != 2'b00 ? 64'd0 : {64{1'b1}} << last_next[5:0];
@@ -476,10 +478,13 @@ module dvl_stb_elem #(
     end
   end
 
-  // payload registers
+  // payload registers. A line is taken only while its op is the oldest store, so the op's field
+  // count and register group size are captured with it, off the op queue's head select
   always @(posedge clk) begin
     if (in_take) begin
       eew_reg <= in_eew;
+      nf_reg <= sth_nf;
+      emul_reg <= sth_emul;
       ir_line_reg <= in_line;
       ir_ni_reg <= in_ni;
       ir_emap_reg <= in_emap;

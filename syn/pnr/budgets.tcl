@@ -86,12 +86,12 @@ set budget_arrival {
     sq_sig_age 845
     sq_sig_valid 883
     st_cpl_age 1072
-    st_cpl_cause 1735
+    st_cpl_cause 1733
     st_cpl_ready 2121
-    st_cpl_status 1354
-    st_cpl_tval 1754
-    st_cpl_valid 1709
-    st_cpl_vstart 1706
+    st_cpl_status 1350
+    st_cpl_tval 1751
+    st_cpl_valid 1716
+    st_cpl_vstart 1703
     st_op_age 1068
     st_op_base 1641
     st_op_eew 1283
@@ -111,16 +111,16 @@ set budget_arrival {
     st_op_vm 1007
     st_op_vs2 1787
     st_op_vstart 870
-    sth_age 841
-    sth_committed 1216
+    sth_age 853
+    sth_committed 1223
     sth_eew 1946
-    sth_emul 1379
+    sth_emul 1792
     sth_mode 1946
-    sth_nf 580
+    sth_nf 968
     sth_sq 1517
-    sth_valid 700
-    sth_vhi 920
-    sth_vs3 1422
+    sth_valid 714
+    sth_vhi 932
+    sth_vs3 1469
     wbq_ready 912
   }
   agen {
@@ -276,23 +276,23 @@ set budget_arrival {
     s_sfence_vaddr 500
     s_sfence_valid 500
     slot_head 956
-    sp_age 510
+    sp_age 478
     sp_cause 1419
-    sp_count 509
-    sp_eew 499
-    sp_elem 517
-    sp_emap 573
-    sp_field 544
-    sp_fill 692
+    sp_count 519
+    sp_eew 497
+    sp_elem 512
+    sp_emap 616
+    sp_field 553
+    sp_fill 683
     sp_last 1244
     sp_line 1332
-    sp_map 593
+    sp_map 561
     sp_ni 1330
     sp_ofs 1128
-    sp_ready 1929
-    sp_seg 905
-    sp_vaddr 606
-    sp_valid 882
+    sp_ready 1938
+    sp_seg 939
+    sp_vaddr 604
+    sp_valid 818
     sq_many 769
     sq_page 553
     sq_page_hi 600
@@ -367,7 +367,7 @@ set budget_arrival {
     st_wdone_first 663
     st_wdone_last 613
     st_wdone_page 603
-    st_wdone_valid 1022
+    st_wdone_valid 1018
     tk_age 868
     tk_cause 1323
     tk_fill 1162
@@ -451,71 +451,71 @@ set budget_arrival {
     wbq_ready 912
   }
   stb {
-    idle 1141
+    idle 1144
     m_lrdd_preg 720
     m_lrdd_rdata 500
     m_lrdd_ready 500
     m_lrdd_row 720
     m_lrdd_rvalid 500
-    m_lrdd_valid 726
+    m_lrdd_valid 722
     rst 500
     s_flush_age 500
     s_flush_valid 500
-    sp_age 510
+    sp_age 478
     sp_cause 1419
-    sp_count 509
-    sp_eew 499
-    sp_elem 517
-    sp_emap 573
-    sp_field 544
-    sp_fill 692
+    sp_count 519
+    sp_eew 497
+    sp_elem 512
+    sp_emap 616
+    sp_field 553
+    sp_fill 683
     sp_last 1244
     sp_line 1332
-    sp_map 593
+    sp_map 561
     sp_ni 1330
     sp_ofs 1128
-    sp_ready 1929
-    sp_seg 905
-    sp_vaddr 606
-    sp_valid 882
-    st_aw_addr 2035
-    st_aw_len 1845
-    st_aw_ready 1066
-    st_aw_single 1539
-    st_aw_size 1886
-    st_aw_valid 1930
-    st_b_err 565
+    sp_ready 1938
+    sp_seg 939
+    sp_vaddr 604
+    sp_valid 818
+    st_aw_addr 2071
+    st_aw_len 1835
+    st_aw_ready 1052
+    st_aw_single 1548
+    st_aw_size 1932
+    st_aw_valid 1926
+    st_b_err 567
     st_b_ready 1445
-    st_b_valid 465
+    st_b_valid 461
     st_cpl_age 1072
-    st_cpl_cause 1735
+    st_cpl_cause 1733
     st_cpl_ready 2121
-    st_cpl_status 1354
-    st_cpl_tval 1754
-    st_cpl_valid 1709
-    st_cpl_vstart 1706
+    st_cpl_status 1350
+    st_cpl_tval 1751
+    st_cpl_valid 1716
+    st_cpl_vstart 1703
     st_read_age 768
     st_read_valid 760
     st_stop_age 408
     st_stop_valid 407
     st_w_data 2107
-    st_w_ready 837
+    st_w_ready 758
     st_w_strb 2107
-    st_w_valid 1456
+    st_w_valid 1547
     st_wdone_first 663
     st_wdone_last 613
     st_wdone_page 603
-    st_wdone_valid 1022
-    sth_age 841
-    sth_committed 1216
+    st_wdone_valid 1018
+    sth_age 853
+    sth_committed 1223
     sth_eew 1946
-    sth_emul 1379
+    sth_emul 1792
     sth_mode 1946
-    sth_nf 580
+    sth_nf 968
     sth_sq 1517
-    sth_valid 700
-    sth_vhi 920
-    sth_vs3 1422
+    sth_valid 714
+    sth_vhi 932
+    sth_vs3 1469
   }
   axi {
     csr_priv 500
@@ -570,19 +570,19 @@ set budget_arrival {
     m_axi_wstrb 720
     m_axi_wvalid 727
     rst 500
-    st_aw_addr 2035
-    st_aw_len 1845
-    st_aw_ready 1066
-    st_aw_single 1539
-    st_aw_size 1886
-    st_aw_valid 1930
-    st_b_err 565
+    st_aw_addr 2071
+    st_aw_len 1835
+    st_aw_ready 1052
+    st_aw_single 1548
+    st_aw_size 1932
+    st_aw_valid 1926
+    st_b_err 567
     st_b_ready 1445
-    st_b_valid 465
+    st_b_valid 461
     st_w_data 2107
-    st_w_ready 837
+    st_w_ready 758
     st_w_strb 2107
-    st_w_valid 1456
+    st_w_valid 1547
   }
   top {
     csr_asid 500
