@@ -977,7 +977,11 @@ entries. The intake register cuts a byte-map line of a segment store into
 runs of eight elements. Every entry of a run gets its field and segment,
 stepped from ``sp_field`` and ``sp_seg`` (after field nf comes field 0 of the
 next segment), and its group byte, field x FGB + segment x EEW with FGB =
-VLENB x max(1, EMUL). Nothing is multiplied or divided by NF.
+VLENB x max(1, EMUL). Nothing is multiplied or divided by NF. The element
+width, field count and EMUL of the store are registered with each line the
+intake takes, because a line is taken only while its store is the oldest and
+the path is empty before the next store's first line, and this keeps the op
+queue's head select off the decide path.
 
 A run is loaded into the decide register only when that register is
 empty, so a run takes at least two cycles, which still gives eight elements
