@@ -180,6 +180,8 @@ class dvl_flight;
   int src_n[$];
   longint dispatch_cycle;
   longint oldest_store_cycle = -1;
+  int writes_at_dispatch;
+  longint write_cycle = -1;
 endclass
 
 class dvl_op_item;
@@ -195,11 +197,14 @@ class dvl_op_item;
   bit flush_on_stall;
   // with flush_on_stall, the flush also comes once a stale walk is in flight
   bit flush_on_walk;
-  // when above 0, the op is held uncommitted and flushed this many cycles after its dispatch, or with
-  // flush_when_oldest this many cycles after it became the oldest store not completed; the copy sent
-  // again after that flush is an ordinary op
+  // when above 0, the op is held uncommitted and flushed this many cycles after its dispatch, with
+  // flush_when_oldest this many cycles after it became the oldest store not completed, or with
+  // flush_after_write this many cycles after the first write the memory performed after its
+  // dispatch or after it became the oldest store; the copy sent again after that flush is an
+  // ordinary op
   int flush_after;
   bit flush_when_oldest;
+  bit flush_after_write;
   // timed flushes left for the copies sent again after this one
   int flush_repeat;
   // the op is not committed before commit_delay cycles after its dispatch, and with hold_commit not
@@ -244,6 +249,7 @@ class dvl_op_item;
     other.mxr = mxr;
     other.flush_after = flush_after;
     other.flush_when_oldest = flush_when_oldest;
+    other.flush_after_write = flush_after_write;
     other.flush_repeat = flush_repeat;
     other.commit_delay = commit_delay;
     other.hold_commit = hold_commit;
@@ -502,9 +508,11 @@ class dvl_env;
   int traps;
   int trims;
   int random_flushes;
-  // timed flushes, and those that met a store as the oldest store not completed
+  // timed flushes, those that met a store as the oldest store not completed, and those that met a
+  // store behind an older committed store not completed
   int timed_flushes;
   int timed_flushes_oldest;
+  int timed_flushes_behind;
   int apb_writes;
 
   // translation seen at the walker and issue ports: leaves by level, walks that failed, sv48 walks,

@@ -356,6 +356,7 @@ module dvl_tb_issue
   function automatic void accept();
     flights.push_back(presented);
     presented.dispatch_cycle = longint'(cycle);
+    presented.writes_at_dispatch = env.writes_served;
     begin
       dvl_event e;
       e = new();
@@ -773,17 +774,35 @@ module dvl_tb_issue
           for (int j = 0; j < i; j++)
           if (!flights[j].completed && flights[j].op.store) flights[i].oldest_store_cycle = -1;
         end
+        // a victim that became the oldest store sees no write while it is held, so its count starts then
+        if (!flushing && flights[i].item.flush_after_write && flights[i].write_cycle < 0) begin
+          bit none_ahead;
+          none_ahead = 1;
+          for (int j = 0; j < i; j++) if (!flights[j].completed && flights[j].op.store) none_ahead = 0;
+          if (env.writes_served > flights[i].writes_at_dispatch || none_ahead)
+            flights[i].write_cycle = longint'(cycle);
+        end
         if (!flushing && flights[i].item.flush_after > 0 && !flights[i].completed &&
             (flights[i].item.flush_when_oldest ?
                  flights[i].oldest_store_cycle >= 0 &&
                  longint'(cycle) >= flights[i].oldest_store_cycle + longint'(flights[i].item.flush_after) :
+             flights[i].item.flush_after_write ?
+                 flights[i].write_cycle >= 0 &&
+                 longint'(cycle) >= flights[i].write_cycle + longint'(flights[i].item.flush_after) :
                  longint'(cycle) >= flights[i].dispatch_cycle + longint'(flights[i].item.flush_after))) begin
           env.timed_flushes++;
           begin
             bit oldest;
+            bit behind;
             oldest = flights[i].op.store;
-            for (int j = 0; j < i; j++) if (!flights[j].completed && flights[j].op.store) oldest = 0;
+            behind = 0;
+            for (int j = 0; j < i; j++)
+            if (!flights[j].completed && flights[j].op.store) begin
+              oldest = 0;
+              if (flights[j].committed) behind = flights[i].op.store;
+            end
             if (oldest) env.timed_flushes_oldest++;
+            if (behind) env.timed_flushes_behind++;
           end
           timed_victim = flights[i].item;
           withdraw();

@@ -292,6 +292,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_scatter_error t = new();
       test = t;
     end
+    "store_intake": begin
+      dvl_test_store_intake t = new();
+      test = t;
+    end
     "perf_triad": begin
       dvl_test_perf_triad t = new();
       test = t;

@@ -1319,3 +1319,435 @@ class dvl_test_error_rows extends dvl_test_store_base;
       env.fail("error_rows: no trapped store had a row request waiting for ready after its error response");
   endfunction
 endclass
+
+// lane port d, write channel and write response timing of one round
+class dvl_intake_profile extends dvl_action;
+  int lane_ready;
+  int lane_latency;
+  int aw_ready;
+  int w_ready;
+  int b_valid;
+  int b_lat_min;
+  int b_lat_max;
+
+  virtual function void apply(dvl_env env);
+    env.knobs.lrdd_ready_pct = lane_ready;
+    env.knobs.lrdd_lat_max = lane_latency;
+    env.knobs.aw_ready_pct = aw_ready;
+    env.knobs.w_ready_pct = w_ready;
+    env.knobs.b_valid_pct = b_valid;
+    env.knobs.b_lat_min = b_lat_min;
+    env.knobs.b_lat_max = b_lat_max;
+  endfunction
+endclass
+
+typedef enum int {
+  INTAKE_STREAM,
+  INTAKE_FLUSH_BEHIND,
+  INTAKE_FLUSH_OLDEST,
+  INTAKE_ERROR
+} dvl_intake_round_e;
+
+// streams of contiguous and element stores whose pass-2 lines wait for the store buffer, which holds
+// them behind slow port d rows, W beats and write responses, or because they belong to the store
+// behind the oldest. Rounds take turns: stores back to back, a store flushed at a random time while
+// the committed store ahead of it drains, a store flushed while it is the oldest store with its own
+// lines waiting, and a store whose write answers SLVERR or DECERR with later lines still to come
+// while a younger store waits behind it. Loads of the stored lines come between the stores
+class dvl_test_store_intake extends dvl_test_store_base;
+  localparam dvl_intake_round_e ROUND_ORDER[5] = '{
+      INTAKE_STREAM, INTAKE_FLUSH_BEHIND, INTAKE_FLUSH_OLDEST, INTAKE_FLUSH_BEHIND, INTAKE_ERROR
+  };
+
+  int rounds = 40;
+  int lane_ready = -1;
+  int kind_rounds[4];
+  dvl_op_gen gen;
+
+  function dvl_intake_profile add_profile(dvl_env env, bit slow_response);
+    dvl_intake_profile profile;
+    dvl_op_item item;
+    profile = new();
+    profile.anytime = 1;
+    profile.lane_ready = lane_ready >= 0 ? lane_ready : env.rng.range(15, 70);
+    profile.lane_latency = env.rng.range(2, 60);
+    profile.aw_ready = env.rng.range(50, 100);
+    profile.w_ready = env.rng.range(30, 90);
+    profile.b_valid = env.rng.range(70, 100);
+    profile.b_lat_min = slow_response ? env.rng.range(60, 120) : env.rng.range(10, 60);
+    profile.b_lat_max = profile.b_lat_min + env.rng.range(10, 100);
+    item = new();
+    item.kind = ITEM_ACTION;
+    item.action = profile;
+    env.add(item);
+    return profile;
+  endfunction
+
+  function u64_t fresh_window(dvl_env env);
+    u64_t window;
+    window = new_window();
+    map_range(env, window, window + 64'hffff);
+    return window;
+  endfunction
+
+  function void sized_indices(dvl_env env, dvl_op_item item, int eb, bit clustered);
+    u64_t indices[$];
+    u64_t lines[4];
+    foreach (lines[n]) lines[n] = u64_t'(64 * env.rng.range(0, 127));
+    for (int n = 0; n < item.op.vl; n++)
+      if (clustered) indices.push_back(lines[env.rng.range(0, 3)] + u64_t'(eb * env.rng.range(0, 64 / eb - 1)));
+      else indices.push_back(u64_t'(eb * env.rng.range(0, 8192 / eb - 1)));
+    index_data(env, item, 16, indices);
+  endfunction
+
+  // a strided store with a line or more between elements, an indexed store over 8 KB or a segment
+  // store, each of up to most elements (segments), or an lmul = 8 contiguous store across a page
+  // boundary; lines gives its write transactions roughly
+  function dvl_op_item line_store(dvl_env env, u64_t window, int most, output int lines);
+    dvl_op_item item;
+    dvl_uop op;
+    longint stride;
+    int eew;
+    int eb;
+    int sew;
+    int nf;
+    int force_on[$];
+    bit clustered;
+    eew = 8 << env.rng.range(0, 3);
+    eb = eew / 8;
+    case (env.rng.range(0, 3))
+      0: begin
+        stride = longint'(64 * env.rng.range(1, 3));
+        if (env.rng.chance(30)) stride = -stride;
+        op = fit(env, strided_op(1, eew, 3, env.rng.range(most / 3 + 1, most), 0, stride));
+        op.rs1 = window + 64'h1000 + u64_t'(eb * env.rng.range(0, 64 / eb - 1));
+        if (stride < 0) op.rs1 += u64_t'(-stride * longint'(op.vl - 1));
+        item = item_of(op);
+        lines = op.vl;
+      end
+      1: begin
+        sew = 8 << env.rng.range(0, 2);
+        op = indexed_op(1, env.rng.chance(50), sew, 16, 0, window + 64'h1000);
+        op.vlmul = 3'(env.rng.range(0, 1));
+        op.vl = env.rng.range(most / 3 + 1, most);
+        op = fit(env, op);
+        item = item_of(op);
+        clustered = env.rng.chance(25);
+        sized_indices(env, item, sew / 8, clustered);
+        lines = clustered ? (3 * op.vl + 3) / 4 : op.vl;
+      end
+      2: begin
+        nf = env.rng.range(1, 3);
+        if (eb == 8) eb = 4;
+        op = unit_op(1, 8 * eb, 8 * eb, env.rng.range(0, 1), 0, 0, 0);
+        op.nf = 3'(nf);
+        if (env.rng.chance(50)) begin
+          op.mop = 2'b10;
+          op.rs2 = u64_t'(64 * env.rng.range(0, 2) + (nf + 1) * eb * env.rng.range(1, 3));
+        end
+        op.vl = env.rng.range(most / 3 + 1, most);
+        op = fit(env, op);
+        op.rs1 = window + 64'h1000 + u64_t'(eb * env.rng.range(0, 100));
+        item = item_of(op);
+        if (op.mop == 2'b10 && op.rs2 >= 64) lines = op.vl;
+        else lines = int'((op.mop == 2'b10 ? longint'(op.rs2) : longint'((nf + 1) * eb)) * op.vl / 64) + 1;
+      end
+      default: begin
+        if (env.rng.chance(25)) begin
+          op = unit_op(1, 8, 8, 0, env.rng.range(1, 4), 0, 0);
+          op.umop = 5'b01000;
+          op.nf = 3'(env.rng.chance(50) ? 7 : 3);
+          op.vsew = 3'(env.rng.range(0, 3));
+          eb = 1;
+        end else op = unit_op(1, eew, eew, 3, 0, 0, 0);
+        if (op.umop != 5'b01000) op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+        op.rs1 = window + 64'h8000 -
+            u64_t'(eb * env.rng.range(1, dvl_op_util::evl(op, env.cfg.vlenb()) - 1));
+        item = item_of(op);
+        if (op.umop != 5'b01000 && env.rng.chance(30)) random_mask(env, item, 70, force_on);
+        lines = 2;
+      end
+    endcase
+    store_data(env, item);
+    return item;
+  endfunction
+
+  // a store of any class from the shared generator, inside the first half of the window
+  function dvl_op_item any_store(dvl_env env, u64_t window);
+    dvl_op_item item;
+    dvl_uop op;
+    int vlenb;
+    int index_regs;
+    int position;
+    dvl_op_kind_e kind;
+    gen.window_low.delete();
+    gen.window_high.delete();
+    gen.add_window(window, window + 64'h7fff);
+    op = null;
+    for (int attempt = 0; attempt < 20 && op == null; attempt++) begin
+      kind = dvl_op_kind_e'(env.rng.range(0, 6));
+      op = gen.gen(kind, 1);
+    end
+    if (op == null) return line_store(env, window, 40, position);
+
+    // element stores drain one line per write round trip, so they are kept short
+    if ((op.mop != 2'b00 || op.nf != 0) && op.vl > 48) op.vl = env.rng.range(1, 48);
+    item = item_of(op);
+    vlenb = env.cfg.vlenb();
+    index_regs = dvl_op_util::index_regs(op);
+    if (!op.vm) repeat (vlenb) item.v0_data.push_back(8'h00);
+    if (index_regs > 0) repeat (index_regs * vlenb) item.vs2_data.push_back(8'h00);
+    foreach (gen.src_preg[n]) begin
+      if (!op.vm && gen.src_preg[n] == op.v0) item.v0_data[gen.src_offset[n]] = gen.src_data[n];
+      else if (index_regs > 0 && gen.src_preg[n] >= op.vs2 && gen.src_preg[n] < op.vs2 + index_regs) begin
+        position = (gen.src_preg[n] - op.vs2) * vlenb + gen.src_offset[n];
+        item.vs2_data[position] = gen.src_data[n];
+      end
+    end
+    op.vd = -1;
+    op.vs2 = -1;
+    op.v0 = -1;
+    store_data(env, item);
+    return item;
+  endfunction
+
+  function dvl_op_item either_store(dvl_env env);
+    int lines;
+    if (env.rng.chance(50)) return line_store(env, fresh_window(env), 40, lines);
+    return any_store(env, fresh_window(env));
+  endfunction
+
+  function void add_load(dvl_env env, dvl_op_item store);
+    env.add(item_of(line_load(env, store.op.rs1 & ~u64_t'(63), 64 * env.rng.range(1, 4))));
+  endfunction
+
+  // mostly one to three elements before the last, so that the store behind has started its pass 2
+  // when the error response comes
+  function int late_element(dvl_env env, int vl);
+    if (env.rng.chance(25)) return env.rng.range(1, vl - 2);
+    return env.rng.range(vl - 4 > 1 ? vl - 4 : 1, vl - 2);
+  endfunction
+
+  // a store with an error beat on the first line of the transaction that starts at element
+  // (segment) k, with active elements past that transaction
+  function dvl_op_item error_store(dvl_env env, u64_t window, output int k, output u64_t hit);
+    dvl_op_item item;
+    dvl_uop op;
+    u64_t indices[$];
+    u64_t boundary;
+    int eew;
+    int eb;
+    int nf;
+    int segment_bytes;
+    int error_line;
+    int offset;
+    int force_on[$];
+    eew = 8 << env.rng.range(0, 3);
+    eb = eew / 8;
+    case (env.rng.range(0, 3))
+      // one element a line
+      0: begin
+        op = fit(env, strided_op(1, eew, 3, env.rng.range(6, 32), 0, longint'(64 * env.rng.range(1, 2))));
+        op.rs1 = window + 64'h1000 + u64_t'(eb * env.rng.range(0, 64 / eb - 1));
+        k = late_element(env, op.vl);
+        hit = op.rs1 + op.rs2 * u64_t'(k);
+        item = item_of(op);
+        if (env.rng.chance(40)) begin
+          force_on.push_back(k);
+          force_on.push_back(op.vl - 1);
+          random_mask(env, item, 60, force_on);
+        end
+      end
+      // element k alone in its line and the lines beside it
+      1: begin
+        op = indexed_op(1, env.rng.chance(50), 16, 16, 0, window);
+        op.vlmul = 3'd1;
+        op.vl = env.rng.range(8, 32);
+        op = fit(env, op);
+        k = late_element(env, op.vl);
+        error_line = env.rng.range(1, 12 * 1024 / 64 - 2);
+        for (int n = 0; n < op.vl; n++) begin
+          if (n == k) offset = 64 * error_line + 2 * env.rng.range(0, 31);
+          else
+            do offset = 2 * env.rng.range(0, 6 * 1024 - 1);
+            while (offset / 64 >= error_line - 1 && offset / 64 <= error_line + 1);
+          indices.push_back(u64_t'(offset));
+        end
+        hit = window + indices[k];
+        item = item_of(op);
+        index_data(env, item, 16, indices);
+      end
+      // segment k starts a line, and no segment below it reaches that line
+      2: begin
+        nf = env.rng.range(1, 3);
+        if (eb == 8) eb = 4;
+        op = unit_op(1, 8 * eb, 8 * eb, 1, 0, 0, 0);
+        op.nf = 3'(nf);
+        op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+        segment_bytes = (nf + 1) * eb;
+        k = env.rng.range(1, op.vl / 2 > 1 ? op.vl / 2 : 1);
+        boundary = window + 64'h4000 + u64_t'(64 * env.rng.range(2, 20));
+        op.rs1 = boundary - u64_t'(k * segment_bytes);
+        hit = boundary;
+        item = item_of(op);
+      end
+      // a contiguous store across a page boundary, the error in the burst below it
+      default: begin
+        op = unit_op(1, eew, eew, 3, 0, 0, 0);
+        op.vl = dvl_op_util::vlmax(op, env.cfg.vlen);
+        offset = env.rng.range(1, op.vl - 1);
+        op.rs1 = window + 64'h8000 - u64_t'(eb * offset);
+        k = 0;
+        hit = op.rs1 + u64_t'(eb * env.rng.range(0, offset - 1));
+        item = item_of(op);
+      end
+    endcase
+    store_data(env, item);
+    return item;
+  endfunction
+
+  virtual function void configure(dvl_env env);
+    dvl_op_item older;
+    dvl_op_item victim;
+    dvl_op_item follower;
+    dvl_op_item item;
+    u64_t hit;
+    u64_t beat_pa;
+    int value;
+    int lines;
+    int k;
+    int kind;
+    int response;
+    bit short_older;
+    dvl_intake_profile profile;
+    start(env);
+    if ($value$plusargs("ROUNDS=%d", value)) rounds = value;
+    if ($value$plusargs("LANE_READY=%d", value)) lane_ready = value;
+    env.knobs.lane_lat_min = 1;
+    env.knobs.commit_pct = 100;
+    env.knobs.flush_permille = 2;
+    env.knobs.age_reuse_pct = 100;
+    if (env.knobs.max_cycles < 40000 * longint'(rounds)) env.knobs.max_cycles = 40000 * longint'(rounds);
+    gen = new(env.cfg);
+    gen.segment_pct = 20;
+    gen.index_max = 8 * 1024;
+    gen.stride_min = -1024;
+    gen.stride_max = 1024;
+
+    for (int round = 0; round < rounds; round++) begin
+      kind = ROUND_ORDER[round%5];
+      kind_rounds[kind]++;
+      short_older = kind == INTAKE_FLUSH_BEHIND && kind_rounds[kind] % 2 == 1;
+
+      // a round other than a stream starts on an idle unit, which its timed flushes rely on, and
+      // its profile then applies to its own stores alone
+      if (kind != INTAKE_STREAM) add_drain(env);
+      profile = add_profile(env, short_older);
+      case (dvl_intake_round_e'(kind))
+        INTAKE_STREAM: begin
+          for (int n = env.rng.range(3, 5); n > 0; n--) begin
+            item = either_store(env);
+            env.add(item);
+            if (env.rng.chance(50)) add_load(env, item);
+          end
+        end
+
+        // the victim's pass 2 runs once the committed store ahead of it has sent its own lines and
+        // every store in the queue has run its pass 1, so no store follows the victim. A short store
+        // ahead with slow responses keeps the victim's lines waiting longest
+        INTAKE_FLUSH_BEHIND: begin
+          older = line_store(env, fresh_window(env), short_older ? 4 : 16, lines);
+          victim = either_store(env);
+
+          // a load ahead of both puts the victim's first page in the tlb, so its pass 1 is short
+          env.add(item_of(line_load(env, victim.op.rs1 & ~u64_t'(63), 64)));
+          env.add(older);
+          if (env.rng.chance(50)) add_load(env, older);
+
+          // a write of the store ahead takes about the mean response time and a little more, so
+          // the count from its first write mostly ends before its last response
+          response = (profile.b_lat_min + profile.b_lat_max) / 2 + 20;
+          victim.flush_after_write = env.rng.chance(75);
+          if (!victim.flush_after_write) victim.flush_after = env.rng.range(10, 60 + 150 * lines);
+          else if (short_older) victim.flush_after = env.rng.range(response / 2, response * lines - response / 4);
+          else
+            victim.flush_after = env.rng.range(response * (lines > 3 ? lines - 3 : 0) + 1,
+                                               response * lines - response / 4);
+          env.add(victim);
+          add_load(env, victim);
+        end
+
+        // the victim's own lines wait while it is the oldest store and not committed
+        INTAKE_FLUSH_OLDEST: begin
+          env.add(any_store(env, fresh_window(env)));
+          victim = line_store(env, fresh_window(env), 40, lines);
+          victim.flush_when_oldest = 1;
+          victim.flush_after = env.rng.range(1, 150);
+          env.add(victim);
+          add_load(env, victim);
+          env.add(any_store(env, fresh_window(env)));
+        end
+
+        // the trap squashes the store behind, which is sent again ahead of the resume
+        default: begin
+          item = error_store(env, fresh_window(env), k, hit);
+          set_error(env, hit, env.rng.chance(50), beat_pa);
+          env.add(item);
+          plan_fault(item.op, k);
+          follower = either_store(env);
+          env.add(follower);
+          add_load(env, follower);
+          add_resume(env, item, k, beat_pa);
+        end
+      endcase
+    end
+  endfunction
+
+  // loads accepted while a committed store ahead of them had not completed
+  function int loads_behind_writes(dvl_env env);
+    longint done_at[int];
+    int count;
+    bit behind;
+    foreach (env.cpl_ops[c]) done_at[env.cpl_ops[c].seq] = env.cpl_cycles[c];
+    count = 0;
+    foreach (env.dispatch_ops[d]) begin
+      if (env.dispatch_ops[d].store) continue;
+      behind = 0;
+      for (int s = 0; s < d; s++)
+      if (env.dispatch_ops[s].store && env.commit_cycles.exists(env.dispatch_ops[s].seq) &&
+          env.commit_cycles[env.dispatch_ops[s].seq] <= env.dispatch_cycles[d] &&
+          done_at.exists(env.dispatch_ops[s].seq) && done_at[env.dispatch_ops[s].seq] > env.dispatch_cycles[d])
+        behind = 1;
+      count += behind;
+    end
+    return count;
+  endfunction
+
+  virtual function void final_check(dvl_env env);
+    int timed;
+    int loads_behind;
+    check_exact(env);
+    timed = kind_rounds[INTAKE_FLUSH_BEHIND] + kind_rounds[INTAKE_FLUSH_OLDEST];
+    loads_behind = loads_behind_writes(env);
+    $display("store_intake: %0d rounds, %0d timed flushes, %0d with the victim behind a committed store still writing and %0d with it the oldest store, %0d random flushes, %0d error responses, %0d loads accepted behind a committed store still writing",
+             rounds, env.timed_flushes, env.timed_flushes_behind, env.timed_flushes_oldest, env.random_flushes,
+             error_responses(env), loads_behind);
+    $display("store_intake: inside bursts, %0d cycles of a port d request held by its ready, %0d of a beat held by WREADY",
+             env.d_stall_cycles, env.w_stall_cycles);
+    if (error_responses(env) != kind_rounds[INTAKE_ERROR])
+      env.fail($sformatf("store_intake: %0d error responses for %0d error rounds, one each expected",
+                         error_responses(env), kind_rounds[INTAKE_ERROR]));
+    if (env.timed_flushes != timed)
+      env.fail($sformatf("store_intake: %0d timed flushes for %0d flush rounds", env.timed_flushes, timed));
+    if (env.timed_flushes_oldest < kind_rounds[INTAKE_FLUSH_OLDEST])
+      env.fail($sformatf("store_intake: %0d flushes met the victim as the oldest store, %0d planned so",
+                         env.timed_flushes_oldest, kind_rounds[INTAKE_FLUSH_OLDEST]));
+    if (3 * env.timed_flushes_behind < kind_rounds[INTAKE_FLUSH_BEHIND])
+      env.fail($sformatf("store_intake: %0d of %0d flushes met the victim behind a committed store still writing, a third planned",
+                         env.timed_flushes_behind, kind_rounds[INTAKE_FLUSH_BEHIND]));
+    if (rounds >= 4 && loads_behind == 0)
+      env.fail("store_intake: no load was accepted behind a committed store still writing");
+    if (rounds >= 4 && (env.d_stall_cycles == 0 || env.w_stall_cycles == 0))
+      env.fail("store_intake: port d or WREADY never held a burst");
+  endfunction
+endclass
