@@ -2322,9 +2322,9 @@ Liberty function of the cell itself, with no hand-written model.
 
 ``make pnr-sizes`` counts the generic gates and flops of every module with
 the hierarchy kept, and decides what can be laid out here. The x_small counts
-are 1,046 (``dvl_axi``), 11,948 (``dvl_opq``), 22,043 (``dvl_tlb``), 21,022
-(``dvl_trk``, both RAMs as flops), 19,758 (``dvl_ldal``), 30,300
-(``dvl_agen``) and 27,214 (``dvl_stb``).
+are 1,046 (``dvl_axi``), 11,961 (``dvl_opq``), 22,536 (``dvl_tlb``), 21,022
+(``dvl_trk``, both RAMs as flops), 19,750 (``dvl_ldal``), 28,294
+(``dvl_agen``) and 27,125 (``dvl_stb``).
 
 Results of the runs with the committed constraints, each from ``make
 pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
@@ -2399,18 +2399,19 @@ feeds a chain of combinational readies through the store buffer's intake
 that takes about 2,300 ps of the cycle before placement. ``dvl_stb`` and
 ``dvl_agen`` have not been laid out with these constraints.
 
-The gate-level checks last ran on the rebuilt store path, before the
-element path's decide register took its registered open-transaction flags.
-The flow synthesized the x_small top to 174,951 cells, 25,756 of them flops
-(``DFFHQx4_ASAP7_75t_R``, the only flop cell used), in 23 minutes with a peak
-of 1.5 GB (``make pnr-netlist``), and the flattened netlist has 357,613 gates
-and flops. ``make pnr-gate-reset`` passes, with 342 data output bits still
-unknown 32 cycles after reset. ``make pnr-gate-test`` passes ``us_store`` on
-seed 32 with ``+OPS=40``, 40 ops in 971 cycles with a clean scoreboard and
-address check, after a build of about 7 minutes. An earlier netlist, in which
-the store buffer's path select (``op_elem_reg``) had no reset, failed ``make pnr-gate-reset``: ``idle`` and ``m_lrdd_valid`` stayed
-unknown after reset through the select's multiplexers. The select is now
-reset. The table below and the runs after it are from the earlier netlist of
+The flow synthesized the x_small top of the current RTL to 175,121 cells,
+25,695 of them flops (``DFFHQx4_ASAP7_75t_R``, the only flop cell used), in
+8 minutes with a peak of 1.5 GB (``make pnr-netlist``), and the flattened
+netlist has 359,467 gates and flops (181,244 AND, 100,381 OR, 52,147 NOT). ``make
+pnr-gate-reset`` passes, with 342 data output bits still unknown 32 cycles
+after reset. ``make pnr-gate-test`` passes ``us_store`` on seed 32 with
+``+OPS=40``, 40 ops in 992 cycles with a clean scoreboard and address check,
+and the whole target took under 4 minutes. An earlier netlist, in which the
+store buffer's path select (``op_elem_reg``) had no reset, failed ``make
+pnr-gate-reset``: ``idle`` and ``m_lrdd_valid`` stayed unknown after reset
+through the select's multiplexers. The select is now reset. The table below
+and the runs after it are from the earlier netlist of 287,797 cells, before
+the store path revision.
 287,797 cells, before the store path revision.
 
 .. list-table::

@@ -119,28 +119,28 @@ The performance rows are measured by `make test`, which fails on a missed target
 | layout of `dvl_opq`, the same | the same | missed: routed, 0 violations, setup -31.3 ps (WC) and +78.9 ps (BC), hold +41.8 ps and +19.0 ps, from the input `agen_ld_ready` through to the output `ld_start`; -9.1 ps at WC when timed with the committed budgets; 13,435 cells, 18 minutes, 5.4 GB | `make pnr-unit PNR_UNIT=opq`, `make pnr-recheck PNR_UNIT=opq` |
 | layout of `dvl_tlb`, the same | the same | missed: routed, 0 violations, setup -10.4 ps (WC) and +66.0 ps (BC), hold +50.4 ps and +11.4 ps, at the registered output `sp_age`; 21,857 cells, 30 minutes, 8.3 GB on five threads | `make pnr-unit PNR_UNIT=tlb` |
 | layout of `dvl_stb` and `dvl_agen`, the same | the same | not run with these budgets | `make pnr` |
-| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (174,951 cells, the netlist of the rebuilt store path before the element path's registered open-transaction flags) | `make pnr-gate-reset` |
-| one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (971 cycles), on the same netlist flattened into its Liberty gate functions (a build of about 7 minutes and a run of under a second) | `make pnr-gate-test` |
-| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +175.3 ps (453,571 cells, 62,119 um2 without the two RAMs); paths from `rst` +639.9 ps setup and +130.1 ps hold | `make synth` |
+| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (175,121 cells) | `make pnr-gate-reset` |
+| one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (992 cycles), on the same netlist flattened into its Liberty gate functions (the whole target in under 4 minutes) | `make pnr-gate-test` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +17.7 ps (442,792 cells, 60,515 um2 without the two RAMs); paths from `rst` +161.9 ps setup and +130.1 ps hold | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-`make synth` of the server build has its worst setup path from the store queue's head pointer (`u_opq.u_sq.sq_head_reg`) to the element path's segment register (`u_stb.u_elem.ir_seg_reg`, +175.3 ps). Every input, `rst` included, has 500 ps of maximum and 50 ps of minimum input delay and is driven by `BUFx2_ASAP7_75t_R`, every output has 500 ps of output delay and a 3.898 fF load, the values abc is given, and the constraints carry no timing exception. The fanout of `rst` is timed through the buffer tree that abc builds (three loads at the port), without wire capacitance like every other net before placement. Its worst setup path ends at the load queue's tail pointer (`u_opq.u_lq.lq_tail_reg`, +639.9 ps), and its paths to `s_apb_pready`, `s_uop_ready` and `s_sfence_ready` have +1,159.6, +1,387.0 and +1,395.2 ps. `make elab` finds no memory outside `dvl_ram_1r1w`.
+`make synth` of the server build has its worst setup path from the input `s_flush_age` to the line walker's address register (`u_agen.u_ld.s1_addr_reg`, +17.7 ps): the flush compare decides whether the walker steps to the next line, and abc folds that step into the 58-bit line increment, which it builds as a chain of AND gates. Every input, `rst` included, has 500 ps of maximum and 50 ps of minimum input delay and is driven by `BUFx2_ASAP7_75t_R`, every output has 500 ps of output delay and a 3.898 fF load, the values abc is given, and the constraints carry no timing exception. The fanout of `rst` is timed through the buffer tree that abc builds (two loads at the port), without wire capacitance like every other net before placement. Its worst setup path ends at the same address register (+161.9 ps), and its paths to `s_apb_pready`, `s_uop_ready` and `s_sfence_ready` have +1,157.9, +1,268.1 and +1,400.2 ps. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesizes to 174,951 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. Every net between two units has one arrival time (`syn/pnr/budgets.tcl`), which is the receiving unit's input delay, while the driving unit gets the rest of the cycle as its output delay, so the two budgets of a path between units add up to 2,500 ps. A receiver assumes that its inputs hold for 50 ps after the clock, and a minimum output delay of -50 ps holds every driver to that. Port delays are taken from the clock arrival at one register of the unit, which the timer propagates at each corner, and the constraints carry no timing exception. `make pnr-budgets` writes the table from the units as the flow synthesizes them: the worst delay from a register to each net, through the combinational paths of other units, and from each net to a register, with the time left shared between the two sides. Hold is repaired with a 20 ps margin in every unit. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesizes to 175,121 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. Every net between two units has one arrival time (`syn/pnr/budgets.tcl`), which is the receiving unit's input delay, while the driving unit gets the rest of the cycle as its output delay, so the two budgets of a path between units add up to 2,500 ps. A receiver assumes that its inputs hold for 50 ps after the clock, and a minimum output delay of -50 ps holds every driver to that. Port delays are taken from the clock arrival at one register of the unit, which the timer propagates at each corner, and the constraints carry no timing exception. `make pnr-budgets` writes the table from the units as the flow synthesizes them: the worst delay from a register to each net, through the combinational paths of other units, and from each net to a register, with the time left shared between the two sides. Hold is repaired with a 20 ps margin in every unit. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 Generic gates of each unit with its submodules (`make pnr-sizes`, Yosys generic gates with the hierarchy kept). The area budget is 30,000 for every unit of the x_small build and 60,000 for the server build's store buffer. Both RAMs of `dvl_trk` are counted as flops.
 
 | unit | x_small | edge | server |
 |---|---|---|---|
-| dvl_opq | 11,948 | 25,800 | 52,795 |
-| dvl_agen | 30,300 | 38,342 | 111,030 |
-| dvl_tlb | 22,043 | 49,325 | 134,195 |
-| dvl_trk | 21,022 | 83,865 | 327,949 |
-| dvl_ldal | 19,758 | 25,110 | 33,349 |
-| dvl_stb | 27,214 | 28,577 | 47,288 |
+| dvl_opq | 11,961 | 25,790 | 52,905 |
+| dvl_agen | 28,294 | 35,002 | 98,067 |
+| dvl_tlb | 22,536 | 49,842 | 134,713 |
+| dvl_trk | 21,022 | 83,897 | 327,888 |
+| dvl_ldal | 19,750 | 25,080 | 33,349 |
+| dvl_stb | 27,125 | 28,531 | 47,253 |
 | dvl_axi | 1,046 | 1,521 | 3,989 |
-| whole top | 133,330 | 252,539 | 710,594 |
+| whole top | 131,733 | 249,662 | 698,163 |
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time. A contiguous store goes out as one burst per page (per 2 KB with a 64-bit port), so an LMUL=8 unit-stride store of the server build is one 16-beat burst and one write round trip, while element stores still take a round trip per line. Pass 2 of the next store runs while the oldest store waits for its last response, once the oldest is committed, so the next AW follows the response by seven cycles.
 
@@ -149,13 +149,11 @@ A gather reads a whole line for each element that finds no read of its line in f
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
 - Layout with the port budgets of `syn/pnr/budgets.tcl`: `dvl_trk`, `dvl_ldal` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners. `dvl_opq` missed setup at WC by 31.3 ps on a path straight through the unit (`agen_ld_ready` to `ld_start`, 267 ps after placement against the 236 ps its budgets gave it), so each such path now gets 150 ps for its input and output buffers. Timed with the committed budgets, that layout still misses by 9.1 ps, and it has not been run again with them. `dvl_tlb` missed setup at WC by 10.4 ps at its registered output `sp_age`, which its budget gives 131 ps after the clock: `sp_age` feeds a chain of combinational readies through the store buffer's intake (`sp_ready`), the TLB store port (`streq_ready`) and the store generator, which takes about 2,300 ps of the cycle before placement and leaves each unit's port almost nothing. Cutting that chain in the RTL (for example a registered intake ready in the store buffer) is the repair, and it has not been made. `dvl_stb` and `dvl_agen` have not been laid out with these budgets, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 6 to 76 minutes each. `dvl_trk` and `dvl_ldal` ran with the budgets of the first measurement, which gave some of their ports up to 71 ps more, and `make pnr-recheck` times both routed designs again with the committed table (the figures above). The fast corner's hold slack is below the 20 ps repair margin in every unit (+11.4 to +19.0 ps), because the flow repairs hold at the slow corner.
-- The port budgets find two paths across units that do not fit the cycle at the x_small sizes before placement, both through combinational readies: `s_flush_age` through the store buffer's intake ready (`sp_ready`, 537 ps) and the TLB store port's ready (`streq_ready`) into the store generator, about 2,700 ps in all, and `sp_ready` through `streq_ready` (341 ps of the 318 ps it is given). `make pnr-budgets` prints them. They fall on `dvl_stb`, `dvl_tlb` and `dvl_agen`, and the `dvl_tlb` miss above lies on the same chain of readies. The server build meets 400 MHz in `make synth` with its hierarchy flattened.
-- `dvl_agen` counts 30,300 generic gates in the x_small build (`make pnr-sizes`), 300 over the 30,000 of the area budget, after the stop of a store's generation at an early completion added its age compare and the held-read report.
 - A store AXI error is precise to the transaction, not to the element, which falls short of requirement 3 (elements above the failing one are not written). One BRESP answers a whole burst, so the reported vstart is the first active element of the failing transaction, that transaction may have changed memory, and no later one is issued. The largest transaction is the op's bytes in one 4 KB page and 256 beats for unit-stride, whole-register and mask stores (1 KB in the server build, 256 bytes in the edge build), one line (two for a segment that straddles a line) for strided, indexed and segment stores, and one element for non-idempotent stores, which alone meet the requirement. Transactions one element long would cost every store a write round trip per element.
 - A strided or indexed store can hold a younger load line that lies inside its line range on one of its first two pages and hits its hashed line set without sharing a byte with it, and a store over three or more pages can hold any line that hits the hashed set. No top-level run has a Bare-mode load held by an older store, so the three lines of that branch in `dvl_tlb_ld.v` are the only ones `make coverage` misses in the unit, and the unit TLB testbench alone checks that branch.
-- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Its worst path runs from the store queue's head pointer into the element path's segment register (+175.3 ps), and the field and segment step of eight elements (`step_fields`) is still a serial chain. The gate-level netlist predates the element path's registered open-transaction flags, the store page records and the stop of a store's generation, and `make pnr-gate-reset` and `make pnr-gate-test` were not rerun. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
+- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Its worst path, from `s_flush_age` into the line walker's address register through a 58-bit increment that abc builds as a ripple of AND gates, has only +17.7 ps, and the same synthesis without the store element path's registered field count had +116.5 ps on the same register, so the figure moves by about 100 ps between runs of the same logic. The field and segment step of eight elements (`step_fields`) is still a serial chain. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction. The 2,000-op server runs `random_mix` 21 and `random_faults` 53 take 331,997 and 414,481 cycles.
-- Back-to-back LMUL=8 unit-stride stores of the server build take 82 cycles a store, 12.65 bytes a cycle. Seven cycles remain from a store's last B to the next store's first W beat: the AXI block's B and W registers, the op queue's completion register, the store buffer's line register, its row request register, the lanes and the row buffer slot (verification document, Performance). The store buffer holds one store, so it cannot take the next store's lines before that store is the oldest. While such a line waits, it holds the store generator and the TLB store port for up to a write round trip, so pass 1 of a store dispatched in that window, and loads younger than it, start later.
+- Back-to-back LMUL=8 unit-stride stores of the server build take 82 cycles a store, 12.65 bytes a cycle. Seven cycles remain from a store's last B to the next store's first W beat: the AXI block's B and W registers, the op queue's completion register, the store buffer's line register, its row request register, the lanes and the row buffer slot (verification document, Performance). The store buffer holds one store, so it cannot take the next store's lines before that store is the oldest. Such lines wait in the two entries of the TLB store port's output and then hold the store port and the store generator for up to a write round trip, so pass 1 of a store dispatched in that window, and loads younger than it, start later.
 - Small remainders of NF arithmetic stay: the generators and the op queue scale vstart and evl by NF with a shift-and-add once per op, and the line walker and the segment deinterleave split a step count below 128 by NF with a compare-and-subtract chain (`split_fields`). No unit divides or multiplies by NF per element or per byte.
 - `store_repage` reaches a pass-2 fault where pass 1 found none only behind an older non-idempotent store, because pass 2 of a store otherwise runs as soon as pass 1 ends, before commit. It needs three store queue entries, so it does not run in the x_small build. No op is long enough for a 256-beat burst, so the 256-beat limit is exercised only at 2 KB boundaries of the 64-bit-port builds.
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and moved the server line-aligned stream from 98.0% to 95.8% of the port through the testbench's random register placement, not a TLB stall (verification document, Performance). Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill, except on the pass-2 lines of a contiguous store that take the held page of their op.
