@@ -686,6 +686,17 @@ reported but do not fail the target.
        each followed by a load of 9 elements at 0x1d5. The model must trap
        at the first element of the failing beat with cause 5, and the device
        must see each element up to it once and no element after it
+   * - ``store_intake``
+     - rounds that hold pass-2 lines of stores in front of the store
+       buffer's intake, each with its own port D, W and B timing: three to
+       five stores of every class back to back with loads of their lines, a
+       store flushed while the committed store ahead of it writes, a store
+       flushed while it is the oldest and uncommitted, and a store whose
+       write meets SLVERR or DECERR one to three transactions before its
+       end with a younger store behind it. Squashed ages are reused at once,
+       so a line that outlived its flush would be taken as a line of the
+       copy sent again. The test fails unless the planned traps, flushes,
+       error responses and stalls happen
    * - ``cases``
      - the bare-metal programs run on QEMU (see `Reference programs`_), one
        op at a time from the memory and registers QEMU started with; seeds 3
@@ -700,8 +711,8 @@ performance tests of ``dv/tests/perf.txt``. The CI extremes (``x_small``,
 the unit testbenches, and ``x_small`` (the smallest TLB and a store queue of
 two) also runs ``random_xlate``, ``stale_xlate``, ``sq_recycle``,
 ``ni_bare``, ``noncanonical``, ``scatter_error``, ``ni_error_line``,
-``reset_ready``, ``load_ahead``, ``load_ahead_4k``, ``load_ahead_mix`` and
-``load_overlap``. ``store_repage`` holds three stores at
+``reset_ready``, ``load_ahead``, ``load_ahead_4k``, ``load_ahead_mix``,
+``load_overlap`` and ``store_intake``. ``store_repage`` holds three stores at
 once and fails at the start in a build with fewer store entries, so it
 does not run in ``x_small``. The
 builds with a 64-bit port (``x_small`` and ``x_narrow``, where a block of 256
