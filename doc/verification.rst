@@ -1369,7 +1369,9 @@ table.
        the unit testbenches, one store row by the store completion check,
        three park-queue rows by the park-entry checker, the pass-1 record row
        by ``ff_resume_seg``, and the line walker's dead-request row, which
-       ``random_contiguous`` misses, by ``random_faults``)
+       ``random_contiguous`` misses, by ``ff_resume``. ``random_faults`` 54
+       killed that row until the generators took ops on a registered ready,
+       which moved its timing, and it now misses it)
    * - waived
      - 11 (completion order between a load and a store, which is free)
    * - equivalent, proved by eqy
