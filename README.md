@@ -110,7 +110,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
-| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.9% of lines (3,256 of 3,259), 99.8% of branches (1,631 of 1,635), 147 of 147 cover points, over 105 runs | `make coverage` |
+| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.9% of lines (3,249 of 3,252), 99.8% of branches (1,641 of 1,645), 147 of 147 cover points, over 105 runs | `make coverage` |
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 12 of 12: 8 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 10 | `make formal` |
 | store buffer proofs outside CI (two full multi-line transactions with their responses, a burst cut at its page and at 256 beats, the W beat count and a progress bound, and strided, indexed and segment stores) | every proof passes | 7 of 8 before the next store's pass 2 was overlapped with the last response (29 minutes on one job); `dvl_stb_wide_bytes` found no result at depth 13 in 1,800 s and was cut to 12, which has not run to its end, and `dvl_stb_bytes_deep` (depth 12) was added afterwards and has not run | `make formal-deep` |
 | layout of `dvl_trk`, x_small build, ASAP7, with the port budgets of `syn/pnr/budgets.tcl` | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +145.3 ps (WC) and +324.2 ps (BC), hold +88.4 ps (WC) and +16.5 ps (BC); 36,003 cells after synthesis, 76 minutes and 11.6 GB on four threads | `make pnr-unit PNR_UNIT=trk`, timed with the committed budgets by `make pnr-recheck PNR_UNIT=trk` |
