@@ -2227,7 +2227,7 @@ OpenROAD flow for ASAP7, from ``syn/pnr/config.mk`` and
 of its whole top. ``FLOW_HOME`` must name the flow, and a missing tool, file
 or report fails the target.
 
-The whole x_small top synthesizes to 287,797 cells in the flow, and the
+The whole x_small top synthesizes to 175,121 cells in the flow, and the
 machine routes about 30,000 cells in an hour, so the layout is done unit by
 unit at the x_small sizes. ``PNR_UNITS`` lists the units laid out (all
 seven by default), and ``PNR_UNIT`` selects one (``make pnr-unit
@@ -2341,7 +2341,7 @@ are 1,046 (``dvl_axi``), 11,961 (``dvl_opq``), 22,536 (``dvl_tlb``), 21,022
 
 Results of the runs with the committed constraints, each from ``make
 pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
-``syn/pnr/budgets.tcl``:
+``syn/pnr/budgets.tcl`` where the run had an earlier table:
 
 .. list-table::
    :header-rows: 1
@@ -2357,14 +2357,14 @@ pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
      - 36,003
      - 35,035
      - 0, 0
-     - +145.3, +88.4
+     - +108.1, +88.4
      - +324.2, +16.5
      - 76 min, 11.6 GB
    * - ``dvl_ldal``
      - 28,865
      - 27,267
      - 0, 0
-     - +163.2, +85.4
+     - +235.2, +85.4
      - +327.8, +15.8
      - 45 min, 8.9 GB
    * - ``dvl_axi``
@@ -2374,43 +2374,67 @@ pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
      - +249.0, +87.0
      - +325.6, +16.6
      - 6 min, 2.4 GB
-   * - ``dvl_opq`` (missed)
+   * - ``dvl_opq``
      - 13,435
-     - 14,548
+     - 14,529
      - 0, 0
-     - -9.1, +41.8
-     - +78.9, +19.0
-     - 18 min, 5.4 GB
-   * - ``dvl_tlb`` (missed)
-     - 21,857
-     - 22,348
+     - +61.2, +39.4
+     - +214.0, +17.3
+     - 15 min, 5.2 GB
+   * - ``dvl_tlb``
+     - 23,601
+     - 23,752
      - 0, 0
-     - -10.4, +50.4
-     - +66.0, +11.4
-     - 30 min, 8.3 GB
+     - +105.4, +52.7
+     - +273.6, +17.4
+     - 35 min, 8.3 GB
+   * - ``dvl_agen``
+     - 39,789
+     - 38,608
+     - 0, 0
+     - +59.4, +60.5
+     - +157.3, +25.0
+     - 50 min, 11.9 GB
+   * - ``dvl_stb``
+     - 34,261
+     - 33,061
+     - 0, 0
+     - +58.8, +88.1
+     - +292.4, +23.2
+     - 50 min, 10.6 GB
 
-``dvl_trk`` ran on four threads and the others on five, with a hold repair
-margin of 20 ps (``HOLD_SLACK_MARGIN``). The run time is the sum of the
-flow's steps. The cells after routing are the core cells of the routed
-design, fill and tap cells excluded. ``dvl_trk`` and ``dvl_ldal`` were placed
-and routed with the budgets of the first measurement, which left out the
-slower inputs of paths through a unit and gave some of their ports up to 71
-ps more, and the table gives their timing with the committed budgets. Their
-own runs had +122.3 and +164.2 ps of setup slack at WC. The first run of
-``dvl_axi`` gave its registered output ``st_b_valid`` an arrival of 127 ps
-and missed setup by 13.3 ps behind the clock tree and output buffer, which is
-why each side of a net now keeps 300 ps beyond its own delay. The run of
-``dvl_opq`` missed setup at WC by 31.3 ps on the path from ``agen_ld_ready``
-straight through to ``ld_start``, 267 ps after placement with its input and
-output buffers against the 236 ps between its two arrivals, which is why a
-path through a unit now gets 150 ps for its buffers. Timed with the committed
-budgets it misses by 9.1 ps, and it was not run again with them.
-The run of ``dvl_tlb`` missed setup at WC by 10.4 ps at its registered
-output ``sp_age``, whose budget is 131 ps after the clock, because the net
-feeds a chain of combinational readies through the store buffer's intake
-(``sp_ready``), the TLB store port (``streq_ready``) and the store generator
-that takes about 2,300 ps of the cycle before placement. ``dvl_stb`` and
-``dvl_agen`` have not been laid out with these constraints.
+``dvl_trk`` ran on four threads, ``dvl_ldal`` and ``dvl_axi`` on five and
+the others on four, with a hold repair margin of 20 ps
+(``HOLD_SLACK_MARGIN``). The run time is the sum of the flow's steps. The
+cells after routing are the core cells of the routed design, fill and tap
+cells excluded. ``dvl_trk`` and ``dvl_ldal`` were placed and routed with the
+budgets of the first measurement, which left out the slower inputs of paths
+through a unit, and ``dvl_axi``, ``dvl_opq`` and ``dvl_tlb`` with tables made
+before the last RTL changes of other units. The table gives the timing of
+each routed design with the committed budgets. The own runs of ``dvl_trk``,
+``dvl_ldal``, ``dvl_opq`` and ``dvl_tlb`` had +122.3, +164.2, +50.1 and
++105.4 ps of setup slack at WC.
+
+Earlier runs shaped the budgets and the RTL. The first run of ``dvl_axi``
+gave its registered output ``st_b_valid`` an arrival of 127 ps and missed
+setup by 13.3 ps behind the clock tree and output buffer, which is why each
+side of a net keeps 300 ps beyond its own delay. A run of ``dvl_opq`` missed
+setup at WC by 31.3 ps on the path from ``agen_ld_ready`` straight through to
+``ld_start``, which is why a path through a unit gets 150 ps for its buffers.
+A run of ``dvl_tlb`` missed by 10.4 ps at its registered output ``sp_age``
+and a run of ``dvl_stb`` by 127.7 ps from ``s_flush_age`` to ``sp_ready``,
+both on a chain of combinational readies from the TLB's ``sp_age`` through
+the store buffer's intake ready, the TLB store port's ready and the store
+generator, about 2,300 ps of the cycle before placement. The TLB store port
+now keeps two pass-2 lines in front of the store buffer, so ``sp_ready``
+moves only that queue, and the generators take an op only while their first
+stage is free or surely moves on, so ``agen_ld_ready`` and ``st_op_ready``
+depend on registers and the op's fields alone. With the regenerated budgets
+the first ``dvl_stb`` run gave ``sth_nf`` to the assembler 1,920 ps, against
+about 2,000 ps after placement, and the element path now registers the
+store's field count and EMUL with each line it takes (1,534 ps before
+placement before the change, 749 ps after it). ``make pnr-budgets`` now
+finds no path through a unit given less than its delay and 150 ps.
 
 The flow synthesized the x_small top of the current RTL to 175,121 cells,
 25,695 of them flops (``DFFHQx4_ASAP7_75t_R``, the only flop cell used), in

@@ -113,12 +113,13 @@ The performance rows are measured by `make test`, which fails on a missed target
 | line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.9% of lines (3,249 of 3,252), 99.8% of branches (1,641 of 1,645), 147 of 147 cover points, over 105 runs | `make coverage` |
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 12 of 12: 8 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 10 | `make formal` |
 | store buffer proofs outside CI (two full multi-line transactions with their responses, a burst cut at its page and at 256 beats, the W beat count and a progress bound, and strided, indexed and segment stores) | every proof passes | 7 of 8 before the next store's pass 2 was overlapped with the last response (29 minutes on one job); `dvl_stb_wide_bytes` found no result at depth 13 in 1,800 s and was cut to 12, which has not run to its end, and `dvl_stb_bytes_deep` (depth 12) was added afterwards and has not run | `make formal-deep` |
-| layout of `dvl_trk`, x_small build, ASAP7, with the port budgets of `syn/pnr/budgets.tcl` | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +145.3 ps (WC) and +324.2 ps (BC), hold +88.4 ps (WC) and +16.5 ps (BC); 36,003 cells after synthesis, 76 minutes and 11.6 GB on four threads | `make pnr-unit PNR_UNIT=trk`, timed with the committed budgets by `make pnr-recheck PNR_UNIT=trk` |
-| layout of `dvl_ldal`, the same | the same | routed, 0 violations, setup +163.2 ps and +327.8 ps, hold +85.4 ps and +15.8 ps; 28,865 cells, 45 minutes, 8.9 GB on five threads | `make pnr-unit PNR_UNIT=ldal`, `make pnr-recheck PNR_UNIT=ldal` |
+| layout of `dvl_trk`, x_small build, ASAP7, with the port budgets of `syn/pnr/budgets.tcl` | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +108.1 ps (WC) and +324.2 ps (BC), hold +88.4 ps (WC) and +16.5 ps (BC); 36,003 cells after synthesis, 76 minutes and 11.6 GB on four threads | `make pnr-unit PNR_UNIT=trk`, timed with the committed budgets by `make pnr-recheck PNR_UNIT=trk` |
+| layout of `dvl_ldal`, the same | the same | routed, 0 violations, setup +235.2 ps and +327.8 ps, hold +85.4 ps and +15.8 ps; 28,865 cells, 45 minutes, 8.9 GB on five threads | `make pnr-unit PNR_UNIT=ldal`, `make pnr-recheck PNR_UNIT=ldal` |
 | layout of `dvl_axi`, the same | the same | routed, 0 violations, setup +249.0 ps and +325.6 ps, hold +87.0 ps and +16.6 ps; 2,417 cells, 6 minutes, 2.4 GB | `make pnr-unit PNR_UNIT=axi`, `make pnr-recheck PNR_UNIT=axi` |
-| layout of `dvl_opq`, the same | the same | missed: routed, 0 violations, setup -31.3 ps (WC) and +78.9 ps (BC), hold +41.8 ps and +19.0 ps, from the input `agen_ld_ready` through to the output `ld_start`; -9.1 ps at WC when timed with the committed budgets; 13,435 cells, 18 minutes, 5.4 GB | `make pnr-unit PNR_UNIT=opq`, `make pnr-recheck PNR_UNIT=opq` |
-| layout of `dvl_tlb`, the same | the same | missed: routed, 0 violations, setup -10.4 ps (WC) and +66.0 ps (BC), hold +50.4 ps and +11.4 ps, at the registered output `sp_age`; 21,857 cells, 30 minutes, 8.3 GB on five threads | `make pnr-unit PNR_UNIT=tlb` |
-| layout of `dvl_stb` and `dvl_agen`, the same | the same | not run with these budgets | `make pnr` |
+| layout of `dvl_opq`, the same | the same | routed, 0 violations, setup +61.2 ps and +214.0 ps, hold +39.4 ps and +17.3 ps; 13,435 cells, 15 minutes, 5.2 GB on four threads | `make pnr-unit PNR_UNIT=opq`, `make pnr-recheck PNR_UNIT=opq` |
+| layout of `dvl_tlb`, the same | the same | routed, 0 violations, setup +105.4 ps and +273.6 ps, hold +52.7 ps and +17.4 ps; 23,601 cells, 35 minutes, 8.3 GB on four threads | `make pnr-unit PNR_UNIT=tlb`, `make pnr-recheck PNR_UNIT=tlb` |
+| layout of `dvl_agen`, the same | the same | routed, 0 violations, setup +59.4 ps and +157.3 ps, hold +60.5 ps and +25.0 ps; 39,789 cells, 50 minutes, 11.9 GB on four threads | `make pnr-unit PNR_UNIT=agen` |
+| layout of `dvl_stb`, the same | the same | routed, 0 violations, setup +58.8 ps and +292.4 ps, hold +88.1 ps and +23.2 ps; 34,261 cells, 50 minutes, 10.6 GB on four threads | `make pnr-unit PNR_UNIT=stb` |
 | synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (175,121 cells) | `make pnr-gate-reset` |
 | one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (992 cycles), on the same netlist flattened into its Liberty gate functions (the whole target in under 4 minutes) | `make pnr-gate-test` |
 | clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +17.7 ps (442,792 cells, 60,515 um2 without the two RAMs); paths from `rst` +161.9 ps setup and +130.1 ps hold | `make synth` |
@@ -148,7 +149,7 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- Layout with the port budgets of `syn/pnr/budgets.tcl`: `dvl_trk`, `dvl_ldal` and `dvl_axi` of the x_small build are routed and meet setup and hold at both corners. `dvl_opq` missed setup at WC by 31.3 ps on a path straight through the unit (`agen_ld_ready` to `ld_start`, 267 ps after placement against the 236 ps its budgets gave it), so each such path now gets 150 ps for its input and output buffers. Timed with the committed budgets, that layout still misses by 9.1 ps, and it has not been run again with them. `dvl_tlb` missed setup at WC by 10.4 ps at its registered output `sp_age`, which its budget gives 131 ps after the clock: `sp_age` feeds a chain of combinational readies through the store buffer's intake (`sp_ready`), the TLB store port (`streq_ready`) and the store generator, which takes about 2,300 ps of the cycle before placement and leaves each unit's port almost nothing. Cutting that chain in the RTL (for example a registered intake ready in the store buffer) is the repair, and it has not been made. `dvl_stb` and `dvl_agen` have not been laid out with these budgets, so `make pnr` has not passed and release 1.0 is not declared. The layouts run one at a time and took 6 to 76 minutes each. `dvl_trk` and `dvl_ldal` ran with the budgets of the first measurement, which gave some of their ports up to 71 ps more, and `make pnr-recheck` times both routed designs again with the committed table (the figures above). The fast corner's hold slack is below the 20 ps repair margin in every unit (+11.4 to +19.0 ps), because the flow repairs hold at the slow corner.
+- Layout with the port budgets of `syn/pnr/budgets.tcl`: every unit of the x_small build is routed and meets setup and hold at both corners, and `make pnr-budgets` finds no path through a unit that gets less than its synthesized delay and 150 ps for its buffers. The budgets fit only after three RTL changes: the TLB store port keeps two pass-2 lines in front of the store buffer, so the store buffer's intake ready (`sp_ready`) no longer reaches the store port's ready (`streq_ready`) and the store generator; the generators take an op only while their first stage is free or surely moves on, so `agen_ld_ready` no longer depends on the TLB's load ready; and the store element path registers the store's field count and EMUL with each line, off the op queue's head select. Before them, `dvl_opq` missed by 31.3 ps on `agen_ld_ready` to `ld_start`, `dvl_tlb` by 10.4 ps at `sp_age` and `dvl_stb` by 127.7 ps on `s_flush_age` to `sp_ready`. `dvl_trk`, `dvl_ldal`, `dvl_axi`, `dvl_opq` and `dvl_tlb` were routed with earlier tables that differ from the committed one on nets of other units, and `make pnr-recheck` times each routed design with the committed table (the figures above). The layouts run one at a time and took 6 to 76 minutes each. The fast corner's hold slack is below the 20 ps repair margin in five units (+15.8 to +17.4 ps), because the flow repairs hold at the slow corner.
 - A store AXI error is precise to the transaction, not to the element, which falls short of requirement 3 (elements above the failing one are not written). One BRESP answers a whole burst, so the reported vstart is the first active element of the failing transaction, that transaction may have changed memory, and no later one is issued. The largest transaction is the op's bytes in one 4 KB page and 256 beats for unit-stride, whole-register and mask stores (1 KB in the server build, 256 bytes in the edge build), one line (two for a segment that straddles a line) for strided, indexed and segment stores, and one element for non-idempotent stores, which alone meet the requirement. Transactions one element long would cost every store a write round trip per element.
 - A strided or indexed store can hold a younger load line that lies inside its line range on one of its first two pages and hits its hashed line set without sharing a byte with it, and a store over three or more pages can hold any line that hits the hashed set. No top-level run has a Bare-mode load held by an older store, so the three lines of that branch in `dvl_tlb_ld.v` are the only ones `make coverage` misses in the unit, and the unit TLB testbench alone checks that branch.
 - The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Its worst path, from `s_flush_age` into the line walker's address register through a 58-bit increment that abc builds as a ripple of AND gates, has only +17.7 ps, and the same synthesis without the store element path's registered field count had +116.5 ps on the same register, so the figure moves by about 100 ps between runs of the same logic. The field and segment step of eight elements (`step_fields`) is still a serial chain. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
