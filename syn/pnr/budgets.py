@@ -17,6 +17,8 @@ PORT_DECL = re.compile(r"^\s*(input|output)\b[^;]*?(\w+)\s*[;,]?\s*(//.*)?$")
 INSTANCE = re.compile(r"^\s*\)\s*u_(\w+)\s*\(")
 CONNECT = re.compile(r"^\s*\.(\w+)\((\w*)\)")
 ASSIGN = re.compile(r"^\s*assign\s+(\w+)\s*=\s*(.*);")
+# the spreading of time along paths through units stops once every path is short by at most this
+SETTLE_PS = 0.5
 
 
 def module_ports(path, module):
@@ -181,7 +183,7 @@ def main():
             if source not in arrival or target not in arrival:
                 continue
             short = delay + args.through - (arrival[target] - arrival[source])
-            if short <= 0.5:
+            if short <= SETTLE_PS:
                 continue
             if source not in top_in_nets:
                 room = arrival[source] - (early.get(source, 0.0) + args.through)
@@ -196,10 +198,10 @@ def main():
             break
 
     # a combinational path through a unit is given what lies between its two arrivals, to within
-    # the half picosecond at which the loop above stops
+    # the settling step of the loop above
     tight = []
     for source, target, delay, unit in edges:
-        if source in arrival and target in arrival and arrival[target] - arrival[source] < delay + args.through - 0.5:
+        if source in arrival and target in arrival and arrival[target] - arrival[source] < delay + args.through - SETTLE_PS:
             tight.append((unit, source, target, delay, arrival[target] - arrival[source]))
 
     lines = [
