@@ -351,6 +351,18 @@ class dvl_op_util;
     return emul8 < 8 ? 1 : emul8 / 8;
   endfunction
 
+  // the generator's source bytes of the op, placed group-relative into the item's v0 and vs2 images,
+  // which the caller has already filled to size
+  static function void place_sources(dvl_op_gen gen, dvl_uop op, dvl_op_item item, int vlenb);
+    int regs;
+    regs = index_regs(op);
+    foreach (gen.src_preg[n]) begin
+      if (!op.vm && gen.src_preg[n] == op.v0) item.v0_data[gen.src_offset[n]] = gen.src_data[n];
+      else if (regs > 0 && gen.src_preg[n] >= op.vs2 && gen.src_preg[n] < op.vs2 + regs)
+        item.vs2_data[(gen.src_preg[n] - op.vs2) * vlenb + gen.src_offset[n]] = gen.src_data[n];
+    end
+  endfunction
+
   // registers of the data group, every field included
   static function int data_regs(dvl_uop op);
     int emul8;

@@ -478,7 +478,6 @@ class dvl_test_random_mix extends dvl_test_base;
     int vlenb;
     int data_regs;
     int index_regs;
-    int position;
     int active;
     string kind;
     vlenb = env.cfg.vlenb();
@@ -486,13 +485,7 @@ class dvl_test_random_mix extends dvl_test_base;
     index_regs = dvl_op_util::index_regs(op);
     if (!op.vm) repeat (vlenb) item.v0_data.push_back(env.rng.byte8());
     if (index_regs > 0) repeat (index_regs * vlenb) item.vs2_data.push_back(env.rng.byte8());
-    foreach (gen.src_preg[n]) begin
-      if (!op.vm && gen.src_preg[n] == op.v0) item.v0_data[gen.src_offset[n]] = gen.src_data[n];
-      else if (index_regs > 0 && gen.src_preg[n] >= op.vs2 && gen.src_preg[n] < op.vs2 + index_regs) begin
-        position = (gen.src_preg[n] - op.vs2) * vlenb + gen.src_offset[n];
-        item.vs2_data[position] = gen.src_data[n];
-      end
-    end
+    dvl_op_util::place_sources(gen, op, item, vlenb);
 
     // masks as generated, by their active elements from vstart to vl
     if (!op.vm && op.vstart < op.vl) begin
