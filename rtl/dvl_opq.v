@@ -261,8 +261,8 @@ module dvl_opq #(
   output [SQ_DEPTH * SIG_W-1:0] sq_sig;
   output [SQ_DEPTH * SQ_PAGES-1:0] sq_page_valid;
   output [SQ_DEPTH * SQ_PAGES * (PA_W - 12)-1:0] sq_page;
-  output [SQ_DEPTH * SQ_PAGES * 6-1:0] sq_page_lo;
-  output [SQ_DEPTH * SQ_PAGES * 6-1:0] sq_page_hi;
+  output [SQ_DEPTH * SQ_PAGES * 12-1:0] sq_page_lo;
+  output [SQ_DEPTH * SQ_PAGES * 12-1:0] sq_page_hi;
   output [SQ_DEPTH-1:0] sq_many;
 
   // load completion

@@ -190,8 +190,8 @@ module dvl_opq_sq #(
   output [SQ_DEPTH * SIG_W-1:0] sq_sig;
   output [RECORDS-1:0] sq_page_valid;
   output [RECORDS * PPN_W-1:0] sq_page;
-  output [RECORDS * 6-1:0] sq_page_lo;
-  output [RECORDS * 6-1:0] sq_page_hi;
+  output [RECORDS * 12-1:0] sq_page_lo;
+  output [RECORDS * 12-1:0] sq_page_hi;
   output [SQ_DEPTH-1:0] sq_many;
 
   // oldest store
@@ -263,8 +263,8 @@ module dvl_opq_sq #(
   reg [SQ_DEPTH * SIG_W-1:0] sq_sig_reg;
   reg [RECORDS-1:0] sq_page_valid_reg;
   reg [RECORDS * PPN_W-1:0] sq_page_reg;
-  reg [RECORDS * 6-1:0] sq_page_lo_reg;
-  reg [RECORDS * 6-1:0] sq_page_hi_reg;
+  reg [RECORDS * 12-1:0] sq_page_lo_reg;
+  reg [RECORDS * 12-1:0] sq_page_hi_reg;
   reg [SQ_DEPTH-1:0] sq_many_reg;
 
   assign sq_full = sq_valid_reg[sq_tail_reg];
@@ -307,7 +307,7 @@ module dvl_opq_sq #(
   reg [63:0] p1_lo_reg;
   reg [63:0] p1_hi_reg;
   reg [SIG_IDX_W-1:0] p1_sig_idx_reg;
-  reg [LINE_W-1:0] p1_pa_line_reg;
+  reg [PPN_W-1:0] p1_page_reg;
 
   wire p1_squash = s_flush_valid && age_younger(sq_age_reg[p1_sq*AGE_W+:AGE_W], s_flush_age);
 
@@ -326,7 +326,7 @@ module dvl_opq_sq #(
     p1_lo_reg <= p1_va_lo;
     p1_hi_reg <= p1_va_hi;
     p1_sig_idx_reg <= p1_sig_idx;
-    p1_pa_line_reg <= p1_pa_line;
+    p1_page_reg <= p1_pa_line[LINE_W-1:6];
   end
 
   // an end request reports seg = evl and carries no line
@@ -337,22 +337,24 @@ module dvl_opq_sq #(
   wire p1_higher = !sq_any_reg[p1_sq_reg] || p1_hi_reg > sq_hi_reg[p1_sq_reg*64+:64];
   wire [SIG_W-1:0] p1_sig_bit = {{SIG_W - 1{1'b0}}, 1'b1} << p1_sig_idx_reg;
 
-  // A line of a recorded page widens that record, a line of a new page takes the first free
-  // record, and a line that finds neither marks the entry as many.
-  wire [PPN_W-1:0] p1_page = p1_pa_line_reg[LINE_W-1:6];
-  wire [5:0] p1_page_line = p1_pa_line_reg[5:0];
+  // A line of a recorded page widens that record's byte range, a line of a new page takes the
+  // first free record, and a line that finds neither marks the entry as many. The line's bytes
+  // have the same offsets in the virtual and the physical page.
+  wire [PPN_W-1:0] p1_page = p1_page_reg;
+  wire [11:0] p1_page_lo = p1_lo_reg[11:0];
+  wire [11:0] p1_page_hi = p1_hi_reg[11:0];
   wire [SQ_PAGES-1:0] p1_record_valid = sq_page_valid_reg[p1_sq_reg*SQ_PAGES+:SQ_PAGES];
   wire [SQ_PAGES*PPN_W-1:0] p1_record_page = sq_page_reg[p1_sq_reg*SQ_PAGES*PPN_W+:SQ_PAGES*PPN_W];
-  wire [SQ_PAGES*6-1:0] p1_record_lo = sq_page_lo_reg[p1_sq_reg*SQ_PAGES*6+:SQ_PAGES*6];
-  wire [SQ_PAGES*6-1:0] p1_record_hi = sq_page_hi_reg[p1_sq_reg*SQ_PAGES*6+:SQ_PAGES*6];
+  wire [SQ_PAGES*12-1:0] p1_record_lo = sq_page_lo_reg[p1_sq_reg*SQ_PAGES*12+:SQ_PAGES*12];
+  wire [SQ_PAGES*12-1:0] p1_record_hi = sq_page_hi_reg[p1_sq_reg*SQ_PAGES*12+:SQ_PAGES*12];
   reg [SQ_PAGES-1:0] p1_page_hit;
   reg [SQ_PAGES-1:0] p1_page_new;
   reg p1_page_any;
   reg p1_page_free;
   reg [SQ_PAGES-1:0] p1_record_valid_next;
   reg [SQ_PAGES*PPN_W-1:0] p1_record_page_next;
-  reg [SQ_PAGES*6-1:0] p1_record_lo_next;
-  reg [SQ_PAGES*6-1:0] p1_record_hi_next;
+  reg [SQ_PAGES*12-1:0] p1_record_lo_next;
+  reg [SQ_PAGES*12-1:0] p1_record_hi_next;
   integer pg;
 
   always @* begin
@@ -366,12 +368,12 @@ module dvl_opq_sq #(
       p1_page_free = p1_page_free || !p1_record_valid[pg];
       p1_record_valid_next[pg] = p1_record_valid[pg] || p1_page_new[pg];
       p1_record_page_next[pg*PPN_W+:PPN_W] = p1_page_new[pg] ? p1_page : p1_record_page[pg*PPN_W+:PPN_W];
-      p1_record_lo_next[pg*6+:6] = p1_record_lo[pg*6+:6];
-      p1_record_hi_next[pg*6+:6] = p1_record_hi[pg*6+:6];
-      if (p1_page_new[pg] || (p1_page_hit[pg] && (p1_page_line < p1_record_lo[pg*6+:6])))
-        p1_record_lo_next[pg*6+:6] = p1_page_line;
-      if (p1_page_new[pg] || (p1_page_hit[pg] && (p1_page_line > p1_record_hi[pg*6+:6])))
-        p1_record_hi_next[pg*6+:6] = p1_page_line;
+      p1_record_lo_next[pg*12+:12] = p1_record_lo[pg*12+:12];
+      p1_record_hi_next[pg*12+:12] = p1_record_hi[pg*12+:12];
+      if (p1_page_new[pg] || (p1_page_hit[pg] && (p1_page_lo < p1_record_lo[pg*12+:12])))
+        p1_record_lo_next[pg*12+:12] = p1_page_lo;
+      if (p1_page_new[pg] || (p1_page_hit[pg] && (p1_page_hi > p1_record_hi[pg*12+:12])))
+        p1_record_hi_next[pg*12+:12] = p1_page_hi;
     end
   end
 
@@ -503,8 +505,8 @@ module dvl_opq_sq #(
       if (p1_higher) sq_hi_reg[p1_sq_reg*64+:64] <= p1_hi_reg;
       sq_sig_reg[p1_sq_reg*SIG_W+:SIG_W] <= sq_sig_reg[p1_sq_reg*SIG_W+:SIG_W] | p1_sig_bit;
       sq_page_reg[p1_sq_reg*SQ_PAGES*PPN_W+:SQ_PAGES*PPN_W] <= p1_record_page_next;
-      sq_page_lo_reg[p1_sq_reg*SQ_PAGES*6+:SQ_PAGES*6] <= p1_record_lo_next;
-      sq_page_hi_reg[p1_sq_reg*SQ_PAGES*6+:SQ_PAGES*6] <= p1_record_hi_next;
+      sq_page_lo_reg[p1_sq_reg*SQ_PAGES*12+:SQ_PAGES*12] <= p1_record_lo_next;
+      sq_page_hi_reg[p1_sq_reg*SQ_PAGES*12+:SQ_PAGES*12] <= p1_record_hi_next;
     end
   end
 
@@ -544,6 +546,6 @@ module dvl_opq_sq #(
 
   assign sq_idle = !(|sq_valid_reg) && !p1_valid_reg;
 
-  wire unused_bits = &{1'b0, sq_kept[SQ_W], p1_started_count[SQ_W]};
+  wire unused_bits = &{1'b0, sq_kept[SQ_W], p1_started_count[SQ_W], p1_pa_line[5:0]};
 
 endmodule

@@ -35,6 +35,7 @@ module dvl_tlb #(
     ldreq_kind,
     ldreq_dead,
     ldreq_vaddr,
+    ldreq_vend_ofs,
     ldreq_slot,
     ld_fault_valid,
     ld_fault_age,
@@ -153,6 +154,7 @@ module dvl_tlb #(
   input [`DVL_REQ_W-1:0] ldreq_kind;
   input ldreq_dead;
   input [63:0] ldreq_vaddr;
+  input [5:0] ldreq_vend_ofs;
   input [SLOT_W-1:0] ldreq_slot;
   output ld_fault_valid;
   output [AGE_W-1:0] ld_fault_age;
@@ -171,8 +173,8 @@ module dvl_tlb #(
   input [SQ_DEPTH*SIG_W-1:0] sq_sig;
   input [SQ_DEPTH*SQ_PAGES-1:0] sq_page_valid;
   input [SQ_DEPTH*SQ_PAGES*(PA_W-12)-1:0] sq_page;
-  input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_lo;
-  input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_hi;
+  input [SQ_DEPTH*SQ_PAGES*12-1:0] sq_page_lo;
+  input [SQ_DEPTH*SQ_PAGES*12-1:0] sq_page_hi;
   input [SQ_DEPTH-1:0] sq_many;
 
   // store port
@@ -541,6 +543,7 @@ module dvl_tlb #(
       .ldreq_kind(ldreq_kind),
       .ldreq_dead(ldreq_dead),
       .ldreq_vaddr(ldreq_vaddr),
+      .ldreq_vend_ofs(ldreq_vend_ofs),
       .ldreq_slot(ldreq_slot),
       .ld_fault_valid(ld_fault_valid),
       .ld_fault_age(ld_fault_age),

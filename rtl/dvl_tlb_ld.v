@@ -35,6 +35,7 @@ module dvl_tlb_ld #(
     ldreq_kind,
     ldreq_dead,
     ldreq_vaddr,
+    ldreq_vend_ofs,
     ldreq_slot,
     ld_fault_valid,
     ld_fault_age,
@@ -123,6 +124,7 @@ module dvl_tlb_ld #(
   input [`DVL_REQ_W-1:0] ldreq_kind;
   input ldreq_dead;
   input [63:0] ldreq_vaddr;
+  input [5:0] ldreq_vend_ofs;
   input [SLOT_W-1:0] ldreq_slot;
 
   // fills to the trackers
@@ -143,8 +145,8 @@ module dvl_tlb_ld #(
   input [SQ_DEPTH*SIG_W-1:0] sq_sig;
   input [SQ_DEPTH*SQ_PAGES-1:0] sq_page_valid;
   input [SQ_DEPTH*SQ_PAGES*(PA_W-12)-1:0] sq_page;
-  input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_lo;
-  input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_hi;
+  input [SQ_DEPTH*SQ_PAGES*12-1:0] sq_page_lo;
+  input [SQ_DEPTH*SQ_PAGES*12-1:0] sq_page_hi;
   input [SQ_DEPTH-1:0] sq_many;
 
   // translation control
@@ -250,6 +252,7 @@ module dvl_tlb_ld #(
   reg [AGE_W-1:0] l1_age_reg;
   reg [`DVL_REQ_W-1:0] l1_kind_reg;
   reg [63:0] l1_vaddr_reg;
+  reg [5:0] l1_vend_ofs_reg;
   reg [SLOT_W-1:0] l1_slot_reg;
   reg l1_dead_reg;
   reg l1_fault_reg;
@@ -263,6 +266,7 @@ module dvl_tlb_ld #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg [63:0] l2_vaddr_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [5:0] l2_vend_ofs_reg;
   reg [SLOT_W-1:0] l2_slot_reg;
   reg l2_dead_reg;
   reg l2_fault_reg;
@@ -331,7 +335,10 @@ module dvl_tlb_ld #(
   wire [LINE_W-1:0] ld_line_tr = {ld_ppn, l2_vaddr_reg[11:6]};
   wire [LINE_W-1:0] ld_line_bare = l2_vaddr_reg[PA_W-1:6];
 
-  // store page records, compared beside the signature lookup from the same ppn
+  // store page records, compared beside the signature lookup from the same ppn. A record holds
+  // the request when their byte ranges in the page meet.
+  wire [11:0] ld_first_ofs = l2_vaddr_reg[11:0];
+  wire [11:0] ld_last_ofs = {l2_vaddr_reg[11:6], l2_vend_ofs_reg};
   reg [SQ_DEPTH*SQ_PAGES-1:0] ld_in_range;
   reg [SQ_DEPTH*SQ_PAGES-1:0] ld_in_page_tr;
   reg [SQ_DEPTH*SQ_PAGES-1:0] ld_in_page_bare;
@@ -339,8 +346,8 @@ module dvl_tlb_ld #(
 
   always @* begin
     for (rec = 0; rec < SQ_DEPTH * SQ_PAGES; rec = rec + 1) begin
-      ld_in_range[rec] = sq_page_valid[rec] && (l2_vaddr_reg[11:6] >= sq_page_lo[rec*6+:6])
-          && (l2_vaddr_reg[11:6] <= sq_page_hi[rec*6+:6]);
+      ld_in_range[rec] = sq_page_valid[rec] && (ld_last_ofs >= sq_page_lo[rec*12+:12])
+          && (ld_first_ofs <= sq_page_hi[rec*12+:12]);
       ld_in_page_tr[rec] = ld_in_range[rec] && (sq_page[rec*PPN_W+:PPN_W] == ld_ppn);
       ld_in_page_bare[rec] = ld_in_range[rec] && (sq_page[rec*PPN_W+:PPN_W] == l2_vaddr_reg[PA_W-1:12]);
     end
@@ -495,6 +502,7 @@ module dvl_tlb_ld #(
   wire [AGE_W-1:0] release_age;
   wire [`DVL_REQ_W-1:0] release_kind;
   wire [63:0] release_vaddr;
+  wire [5:0] release_vend_ofs;
   wire [SLOT_W-1:0] release_slot;
   wire release_dead;
   wire release_fault;
@@ -526,6 +534,7 @@ module dvl_tlb_ld #(
       .alloc_age(ldreq_age),
       .alloc_kind(ldreq_kind),
       .alloc_vaddr(ldreq_vaddr),
+      .alloc_vend_ofs(ldreq_vend_ofs),
       .alloc_slot(ldreq_slot),
       .alloc_ok(park_alloc_ok),
       .alloc_index(park_alloc_index),
@@ -545,6 +554,7 @@ module dvl_tlb_ld #(
       .release_age(release_age),
       .release_kind(release_kind),
       .release_vaddr(release_vaddr),
+      .release_vend_ofs(release_vend_ofs),
       .release_slot(release_slot),
       .release_dead(release_dead),
       .release_fault(release_fault),
@@ -572,6 +582,7 @@ module dvl_tlb_ld #(
       l1_age_reg <= release_age;
       l1_kind_reg <= release_kind;
       l1_vaddr_reg <= release_vaddr;
+      l1_vend_ofs_reg <= release_vend_ofs;
       l1_slot_reg <= release_slot;
       l1_dead_reg <= release_dead || killed_by_flush(
           release_age, s_flush_valid, s_flush_age
@@ -584,6 +595,7 @@ module dvl_tlb_ld #(
       l1_age_reg <= ldreq_age;
       l1_kind_reg <= ldreq_kind;
       l1_vaddr_reg <= ldreq_vaddr;
+      l1_vend_ofs_reg <= ldreq_vend_ofs;
       l1_slot_reg <= ldreq_slot;
       l1_dead_reg <= load_kill_new;
       l1_fault_reg <= 1'b0;
@@ -613,6 +625,7 @@ module dvl_tlb_ld #(
       l2_age_reg <= l1_age_reg;
       l2_kind_reg <= l1_kind_reg;
       l2_vaddr_reg <= l1_vaddr_reg;
+      l2_vend_ofs_reg <= l1_vend_ofs_reg;
       l2_slot_reg <= l1_slot_reg;
       l2_dead_reg <= l1_dead_reg || killed_by_flush(
           l1_age_reg, s_flush_valid, s_flush_age

@@ -22,6 +22,7 @@ module dvl_tlb_park #(
     input  [     AGE_W-1:0] alloc_age,
     input  [`DVL_REQ_W-1:0] alloc_kind,
     input  [          63:0] alloc_vaddr,
+    input  [           5:0] alloc_vend_ofs,
     input  [    SLOT_W-1:0] alloc_slot,
     output                  alloc_ok,
     output [    PARK_W-1:0] alloc_index,
@@ -45,6 +46,7 @@ module dvl_tlb_park #(
     output [     AGE_W-1:0] release_age,
     output [`DVL_REQ_W-1:0] release_kind,
     output [          63:0] release_vaddr,
+    output [           5:0] release_vend_ofs,
     output [    SLOT_W-1:0] release_slot,
     output                  release_dead,
     output                  release_fault,
@@ -83,6 +85,7 @@ module dvl_tlb_park #(
   reg     [     NPARK*AGE_W-1:0] age_reg;
   reg     [NPARK*`DVL_REQ_W-1:0] kind_reg;
   reg     [        NPARK*64-1:0] vaddr_reg;
+  reg     [         NPARK*6-1:0] vend_ofs_reg;
   reg     [    NPARK*SLOT_W-1:0] slot_reg;
 
   // entry order, bit i*NPARK+j set when entry i is older than entry j
@@ -137,6 +140,7 @@ module dvl_tlb_park #(
   assign release_age = age_reg[pick_index*AGE_W+:AGE_W];
   assign release_kind = kind_reg[pick_index*`DVL_REQ_W+:`DVL_REQ_W];
   assign release_vaddr = vaddr_reg[pick_index*64+:64];
+  assign release_vend_ofs = vend_ofs_reg[pick_index*6+:6];
   assign release_slot = slot_reg[pick_index*SLOT_W+:SLOT_W];
   assign release_dead = dead_reg[pick_index];
 
@@ -274,6 +278,7 @@ module dvl_tlb_park #(
       age_reg[free_index*AGE_W+:AGE_W] <= alloc_age;
       kind_reg[free_index*`DVL_REQ_W+:`DVL_REQ_W] <= alloc_kind;
       vaddr_reg[free_index*64+:64] <= alloc_vaddr;
+      vend_ofs_reg[free_index*6+:6] <= alloc_vend_ofs;
       slot_reg[free_index*SLOT_W+:SLOT_W] <= alloc_slot;
     end
   end
