@@ -172,6 +172,8 @@ PNR_CORES ?= 2
 PNR_TEST ?= us_store
 PNR_SEED ?= 32
 PNR_ARGS ?= +OPS=40
+# units whose nets keep the committed budgets in make pnr-budgets, because they were laid out with them
+PNR_BUDGET_KEEP ?= trk ldal stb axi
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_WORK = $(PNR_DIR)/$(PNR_CFG)_$(PNR_UNIT)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/dvl_$(PNR_CFG)_$(PNR_UNIT)/base
@@ -254,6 +256,7 @@ pnr-budgets:
 		$(MAKE) --no-print-directory pnr-measure PNR_UNIT=$$unit || exit 1; \
 	done
 	$(PYTHON) syn/pnr/budgets.py --rtl $(RTL) --measure $(PNR_DIR)/measure_$(PNR_CFG) --config $(PNR_CFG) \
+		$(if $(strip $(PNR_BUDGET_KEEP)),--keep syn/pnr/budgets.tcl --keep-units $(PNR_BUDGET_KEEP)) \
 		--out syn/pnr/budgets.tcl
 
 # the flow's yosys netlist alone, because its later steps read the budgets being made
