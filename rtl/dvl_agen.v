@@ -85,6 +85,7 @@ module dvl_agen #(
     ldreq_kind,
     ldreq_dead,
     ldreq_vaddr,
+    ldreq_vend_ofs,
     ldreq_slot,
     ld_fault_valid,
     ld_fault_age,
@@ -194,6 +195,7 @@ module dvl_agen #(
   output [`DVL_REQ_W-1:0] ldreq_kind;
   output ldreq_dead;
   output [63:0] ldreq_vaddr;
+  output [5:0] ldreq_vend_ofs;
   output [SLOT_W-1:0] ldreq_slot;
   input ld_fault_valid;
   input [AGE_W-1:0] ld_fault_age;
@@ -288,6 +290,7 @@ module dvl_agen #(
   wire ld_line_last;
   wire ld_line_dead;
   wire [63:0] ld_line_vaddr;
+  wire [5:0] ld_line_vend_ofs;
   wire [VL_W-1:0] ld_line_elem;
   wire [VL_W-1:0] ld_line_seg;
   wire [2:0] ld_line_field;
@@ -356,7 +359,7 @@ module dvl_agen #(
       .req_last(ld_line_last),
       .req_dead(ld_line_dead),
       .req_vaddr(ld_line_vaddr),
-      .req_vend_ofs(ld_req_vend_ofs),
+      .req_vend_ofs(ld_line_vend_ofs),
       .req_elem(ld_line_elem),
       .req_seg(ld_line_seg),
       .req_field(ld_line_field),
@@ -475,6 +478,7 @@ module dvl_agen #(
   assign ld_req_last = ld_elem_valid ? ld_elem_last : ld_line_last;
   assign ld_req_dead = ld_elem_valid ? ld_elem_dead : ld_line_dead;
   assign ld_req_vaddr = ld_elem_valid ? ld_elem_vaddr : ld_line_vaddr;
+  assign ld_req_vend_ofs = ld_elem_valid ? ld_elem_vend_ofs : ld_line_vend_ofs;
   assign ld_req_elem = ld_elem_valid ? ld_elem_elem : ld_line_elem;
   assign ld_req_seg = ld_elem_valid ? ld_elem_seg : ld_line_seg;
   assign ld_req_field = ld_elem_valid ? ld_elem_field : ld_line_field;
@@ -517,6 +521,7 @@ module dvl_agen #(
   assign ldreq_kind = pf_want ? `DVL_REQ_PREFETCH : ld_req_kind;
   assign ldreq_dead = ld_req_dead;
   assign ldreq_vaddr = pf_want ? {pf_page, 12'd0} : ld_req_vaddr;
+  assign ldreq_vend_ofs = pf_want ? 6'd0 : ld_req_vend_ofs;
   assign ldreq_slot = slot_tail;
 
   assign slot_alloc_valid = ld_req_valid && ld_req_ready;
@@ -854,7 +859,7 @@ module dvl_agen #(
 
   assign idle = !ld_busy && !st_busy && !ld_elem_busy && !st_elem_busy && order_count_reg == {ORDER_W + 1{1'b0}};
 
-  wire unused_inputs = &{1'b0, ld_op_emul, ld_op_iemul, ld_req_tag, ld_req_vend_ofs, ld_elem_tag, ld_elem_vend_ofs,
+  wire unused_inputs = &{1'b0, ld_op_emul, ld_op_iemul, ld_req_tag, ld_elem_tag,
                          st_op_emul, st_op_iemul, st_req_page_enter, st_elem_dead,
                          ld_mask_held, st_mask_held, st_req_dead, entry_beat,
                          ld_mrd_age, ld_elem_rd_age};

@@ -710,11 +710,10 @@ module dvl_agen_gen #(
   assign req_tag = s4_tag_reg;
   assign req_kind = s4_kind_reg;
   assign req_last = s4_last_reg;
-  // loads read no end address, stores drop squashed requests and prefetch nothing, so each side leaves
-  // out the other's fields
+  // stores drop squashed requests and prefetch nothing, so each side leaves out the other's fields
   assign req_dead = STORE == 0 && (s4_dead_reg || s4_flushed || load_stop(s4_age_reg));
   assign req_vaddr = s4_vaddr_reg;
-  assign req_vend_ofs = STORE != 0 ? s4_vend_ofs_reg : 6'd0;
+  assign req_vend_ofs = s4_vend_ofs_reg;
   assign req_elem = s4_elem_reg;
   assign req_seg = s4_segment_reg ? s4_seg_reg : s4_elem_reg;
   assign req_field = s4_field_reg;

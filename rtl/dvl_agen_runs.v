@@ -242,6 +242,8 @@ module dvl_agen_runs #(
   reg [RMAP_W-1:0] run_map_reg;
   reg [RIDX_W-1:0] run_top_reg;
   reg [5:0] run_top_ofs_reg;
+  reg [5:0] run_low_reg;
+  reg [5:0] run_high_reg;
 
   // op state moves to the head group when it is an op's first
   // a pending misalign still belongs to the current op, so the next op's first group waits behind it
@@ -321,6 +323,45 @@ module dvl_agen_runs #(
       end
     end
   end
+
+  // lowest and highest element offset of a load run. a load run's elements may descend within a beat, so
+  // its first and top elements need not bound it. the minima and maxima over every possible close and open
+  // are formed from the registers, beside the break search, and cut1 only selects among them
+  reg [6*(N+1)-1:0] close_low_upto;
+  reg [6*(N+1)-1:0] close_high_upto;
+  reg [6*(N+1)-1:0] open_low_from;
+  reg [6*(N+1)-1:0] open_high_from;
+  reg [N:0] open_end;
+
+  always @* begin
+    close_low_upto[5:0] = run_valid_reg ? run_low_reg : 6'd63;
+    close_high_upto[5:0] = run_valid_reg ? run_high_reg : 6'd0;
+    for (i = 0; i < N; i = i + 1) begin : close_span
+      reg [5:0] ofs;
+      ofs = g_addr[i*64+:6];
+      close_low_upto[(i+1)*6+:6] = (cand[i] && ofs < close_low_upto[i*6+:6]) ? ofs : close_low_upto[i*6+:6];
+      close_high_upto[(i+1)*6+:6] = (cand[i] && ofs > close_high_upto[i*6+:6]) ? ofs : close_high_upto[i*6+:6];
+    end
+    for (i = 0; i < N; i = i + 1) open_end[i] = cand[i] && !(g_link[i] && !g_misalign[i]);
+    open_end[N] = 1'b1;
+    open_low_from[N*6+:6] = 6'd63;
+    open_high_from[N*6+:6] = 6'd0;
+    for (i = N - 1; i >= 0; i = i - 1) begin : open_span
+      reg [5:0] ofs;
+      reg [5:0] low_rest;
+      reg [5:0] high_rest;
+      ofs = g_addr[i*64+:6];
+      low_rest = open_end[i+1] ? 6'd63 : open_low_from[(i+1)*6+:6];
+      high_rest = open_end[i+1] ? 6'd0 : open_high_from[(i+1)*6+:6];
+      open_low_from[i*6+:6] = (cand[i] && ofs < low_rest) ? ofs : low_rest;
+      open_high_from[i*6+:6] = (cand[i] && ofs > high_rest) ? ofs : high_rest;
+    end
+  end
+
+  wire [5:0] close_low = close_low_upto[cut1*6+:6];
+  wire [5:0] close_high = close_high_upto[cut1*6+:6];
+  wire [5:0] open_low = open_low_from[cut1*6+:6];
+  wire [5:0] open_high = open_high_from[cut1*6+:6];
 
   // segment and field of a run of a segment op, whose groups are fields of one segment. for other ops the
   // segment is the element and the field is 0
@@ -443,6 +484,8 @@ module dvl_agen_runs #(
         run_map_reg <= open_map;
         run_top_reg <= open_top;
         run_top_ofs_reg <= open_top_ofs;
+        run_low_reg <= open_low;
+        run_high_reg <= open_high;
       end else if (!g_last) begin
         run_elem_reg <= close_elem;
         run_seg_reg <= close_seg;
@@ -452,6 +495,8 @@ module dvl_agen_runs #(
         run_map_reg <= close_map;
         run_top_reg <= close_top;
         run_top_ofs_reg <= close_top_ofs;
+        run_low_reg <= close_low;
+        run_high_reg <= close_high;
       end
     end
   end
@@ -464,6 +509,7 @@ module dvl_agen_runs #(
   reg [`DVL_REQ_W-1:0] c_kind_reg;
   reg c_last_reg;
   reg [63:0] c_vaddr_reg;
+  reg [5:0] c_low_ofs_reg;
   reg [5:0] c_vend_ofs_reg;
   reg [VL_W-1:0] c_elem_reg;
   reg c_segment_reg;
@@ -479,6 +525,9 @@ module dvl_agen_runs #(
   wire emit_go = emit && c_free;
   wire emit_live = !(STORE != 0 && b_squash);
   wire [2:0] eew_bytes_less = (3'b001 << op_eew_now) - 3'b001;
+
+  // a store run rises, so its first and top elements bound it
+  wire [5:0] line_high_ofs = STORE != 0 ? close_top_ofs : close_high;
 
   always @(posedge clk) begin
     if (rst) c_valid_reg <= 1'b0;
@@ -497,6 +546,7 @@ module dvl_agen_runs #(
         c_kind_reg <= `DVL_REQ_END;
         c_last_reg <= 1'b1;
         c_vaddr_reg <= 64'd0;
+        c_low_ofs_reg <= 6'd0;
         c_vend_ofs_reg <= 6'd0;
         c_elem_reg <= g_start ? g_flat_end : cur_flat_end_reg;
         c_seg_reg <= g_start ? g_evl : cur_evl_reg;
@@ -507,6 +557,7 @@ module dvl_agen_runs #(
         c_kind_reg <= `DVL_REQ_MISALIGN;
         c_last_reg <= 1'b1;
         c_vaddr_reg <= run_misalign_reg ? {run_line_reg, run_ofs_reg} : {close_line, close_ofs};
+        c_low_ofs_reg <= run_misalign_reg ? run_ofs_reg : close_ofs;
         c_vend_ofs_reg <= run_misalign_reg ? run_ofs_reg : close_ofs;
         c_elem_reg <= run_misalign_reg ? run_elem_reg : close_elem;
         c_seg_reg <= run_misalign_reg ? run_seg_reg : close_seg;
@@ -517,7 +568,8 @@ module dvl_agen_runs #(
         c_kind_reg <= `DVL_REQ_LINE;
         c_last_reg <= emit_final;
         c_vaddr_reg <= {close_line, close_ofs};
-        c_vend_ofs_reg <= close_top_ofs | {3'b000, eew_bytes_less};
+        c_low_ofs_reg <= close_low;
+        c_vend_ofs_reg <= line_high_ofs | {3'b000, eew_bytes_less};
         c_elem_reg <= close_elem;
         c_seg_reg <= close_seg;
         c_field_reg <= close_field;
@@ -534,10 +586,11 @@ module dvl_agen_runs #(
   assign req_tag = c_tag_reg;
   assign req_kind = c_kind_reg;
   assign req_last = c_last_reg;
-  // loads read no end address and stores drop squashed requests, so each side leaves out the other's field
+  // a squashed store request is dropped, so only loads send dead ones
   assign req_dead = STORE == 0 && (c_dead_reg || c_flushed || op_stop(c_age_reg));
-  assign req_vaddr = c_vaddr_reg;
-  assign req_vend_ofs = STORE != 0 ? c_vend_ofs_reg : 6'd0;
+  // a load line gives its lowest byte here and keeps its first element's offset in req_ofs
+  assign req_vaddr = {c_vaddr_reg[63:6], STORE != 0 ? c_vaddr_reg[5:0] : c_low_ofs_reg};
+  assign req_vend_ofs = c_vend_ofs_reg;
   assign req_elem = c_elem_reg;
   assign req_seg = c_segment_reg ? c_seg_reg : c_elem_reg;
   assign req_field = c_segment_reg ? c_field_reg : 3'd0;

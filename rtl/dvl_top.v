@@ -250,7 +250,7 @@ module dvl_top #(
   wire [      `DVL_REQ_W-1:0] ldreq_kind;
   wire                        ldreq_dead;
   wire [                63:0] ldreq_vaddr;
-  wire [5:0] ldreq_vend_ofs = 6'd63;
+  wire [                 5:0] ldreq_vend_ofs;
   wire [          SLOT_W-1:0] ldreq_slot;
   wire                        ld_fault_valid;
   wire [           AGE_W-1:0] ld_fault_age;
@@ -655,6 +655,7 @@ module dvl_top #(
       .ldreq_kind(ldreq_kind),
       .ldreq_dead(ldreq_dead),
       .ldreq_vaddr(ldreq_vaddr),
+      .ldreq_vend_ofs(ldreq_vend_ofs),
       .ldreq_slot(ldreq_slot),
       .ld_fault_valid(ld_fault_valid),
       .ld_fault_age(ld_fault_age),
