@@ -20,6 +20,11 @@ module dvl_agen_checker #(
     input [AGE_W-1:0] ld_op_age,
     input [`DVL_MODE_W-1:0] ld_op_mode,
     input [2:0] ld_op_nf,
+    input [1:0] ld_op_eew,
+    input ld_op_vm,
+    input [$clog2(VLEN):0] ld_op_evl,
+    input [$clog2(VLEN):0] ld_op_vstart,
+    input [63:0] ld_op_base,
     input ld_fault_valid,
     input [AGE_W-1:0] ld_fault_age,
     input cancel_valid,
@@ -46,6 +51,7 @@ module dvl_agen_checker #(
     input [AGE_W-1:0] ldreq_age,
     input [`DVL_REQ_W-1:0] ldreq_kind,
     input [63:0] ldreq_vaddr,
+    input [5:0] ldreq_vend_ofs,
     input [$clog2(NRP)-1:0] ldreq_slot,
     input streq_valid,
     input streq_ready,
@@ -125,6 +131,8 @@ module dvl_agen_checker #(
   ) && $stable(
       ldreq_vaddr
   ) && $stable(
+      ldreq_vend_ofs
+  ) && $stable(
       ldreq_slot
   ));
   a_ldreq_slot_ready :
@@ -189,6 +197,11 @@ module dvl_agen_checker #(
   // exactly one last slot per started load op, in start order
   reg [AGE_W-1:0] open_age[0:OPEN_DEPTH-1];
   reg [2:0] open_nf[0:OPEN_DEPTH-1];
+  reg open_vm[0:OPEN_DEPTH-1];
+  reg [1:0] open_eew[0:OPEN_DEPTH-1];
+  reg [$clog2(VLEN):0] open_evl[0:OPEN_DEPTH-1];
+  reg [$clog2(VLEN):0] open_vstart[0:OPEN_DEPTH-1];
+  reg [63:0] open_base[0:OPEN_DEPTH-1];
   reg [2:0] open_head;
   reg [2:0] open_tail;
   reg [3:0] open_count;
@@ -204,6 +217,11 @@ module dvl_agen_checker #(
       if (ld_start) begin
         open_age[open_tail] <= ld_op_age;
         open_nf[open_tail] <= ld_op_nf;
+        open_vm[open_tail] <= ld_op_vm;
+        open_eew[open_tail] <= ld_op_eew;
+        open_evl[open_tail] <= ld_op_evl;
+        open_vstart[open_tail] <= ld_op_vstart;
+        open_base[open_tail] <= ld_op_base;
         open_tail <= open_tail + 3'd1;
       end
       if (slot_close) open_head <= open_head + 3'd1;
@@ -277,6 +295,95 @@ module dvl_agen_checker #(
   a_slot_kind_last :
   assert property (slot_alloc_valid && slot_pl_kind != `DVL_REQ_LINE |-> slot_pl_last);
 
+  // byte span of a load line: the lowest and highest byte that its element or byte map reads, 64 and -1
+  // when the map is empty
+  function automatic int map_low(input logic [63:0] map, input bit emap);
+    int low;
+    low = 64;
+    if (emap) begin
+      for (int entry = 0; entry < RUN_MAX; entry++)
+        if (map[entry*ENTRY_W+ENTRY_W-1] && int'(map[entry*ENTRY_W+:6]) < low) low = int'(map[entry*ENTRY_W+:6]);
+    end else begin
+      for (int b = 63; b >= 0; b--) if (map[b]) low = b;
+    end
+    return low;
+  endfunction
+
+  function automatic int map_high(input logic [63:0] map, input bit emap, input logic [1:0] eew);
+    int high;
+    int last;
+    high = -1;
+    if (emap) begin
+      for (int entry = 0; entry < RUN_MAX; entry++) begin
+        last = int'(map[entry*ENTRY_W+:6]) + (1 << eew) - 1;
+        if (map[entry*ENTRY_W+ENTRY_W-1] && last > high) high = last;
+      end
+    end else begin
+      for (int b = 0; b < 64; b++) if (map[b]) high = b;
+    end
+    return high;
+  endfunction
+
+  // every byte the map reads lies in the span, each element up to its last byte
+  function automatic bit span_covers(input logic [63:0] map, input bit emap, input logic [1:0] eew, input int low,
+                                     input int high);
+    int first;
+    bit ok;
+    ok = 1'b1;
+    if (emap) begin
+      for (int entry = 0; entry < RUN_MAX; entry++) begin
+        first = int'(map[entry*ENTRY_W+:6]);
+        if (map[entry*ENTRY_W+ENTRY_W-1] && (first < low || first + (1 << eew) - 1 > high)) ok = 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < 64; b++) if (map[b] && (b < low || b > high)) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // a masked line of the line walker may span masked-off bytes, but only those of the op's own bytes in the line
+  function automatic bit span_in_op(input logic [63:6] line, input int low, input int high, input logic [63:0] base,
+                                    input int vstart, input int evl, input int nf, input logic [1:0] eew);
+    int first_elem;
+    int end_elem;
+    logic [63:0] op_first;
+    logic [63:0] op_end;
+    first_elem = vstart * (nf + 1);
+    end_elem = evl * (nf + 1);
+    op_first = base + (64'(first_elem) << eew);
+    op_end = base + (64'(end_elem) << eew);
+    return low <= high && {line, 6'd0} + 64'(low) >= op_first && {line, 6'd0} + 64'(high) < op_end;
+  endfunction
+
+  wire ld_line = ldreq_valid && ldreq_kind == `DVL_REQ_LINE;
+  wire ld_span_exact = slot_pl_emap || open_vm[open_head];
+  wire [63:6] ld_line_addr = ldreq_vaddr[63:6];
+  int ld_low;
+  int ld_high;
+  int ld_span_low;
+  int ld_span_high;
+
+  always_comb begin
+    ld_low = map_low(slot_pl_map, slot_pl_emap);
+    ld_high = map_high(slot_pl_map, slot_pl_emap, slot_pl_eew);
+    ld_span_low = int'(ldreq_vaddr[5:0]);
+    ld_span_high = int'(ldreq_vend_ofs);
+  end
+
+  a_load_span_covers :
+  assert property (ld_line |-> span_covers(slot_pl_map, slot_pl_emap, slot_pl_eew, ld_span_low, ld_span_high))
+  else $error("load line span %0d..%0d misses a byte of map %h (emap %0d)", ld_span_low, ld_span_high, slot_pl_map,
+              slot_pl_emap);
+  a_load_span_exact :
+  assert property (ld_line && ld_span_exact |-> ld_span_low == ld_low && ld_span_high == ld_high)
+  else $error("load line span %0d..%0d, map bytes %0d..%0d", ld_span_low, ld_span_high, ld_low, ld_high);
+  a_load_span_masked :
+  assert property (ld_line && !ld_span_exact |-> ld_low <= ld_high && ld_span_low <= ld_low && ld_span_high >= ld_high
+                   && span_in_op(ld_line_addr, ld_span_low, ld_span_high, open_base[open_head],
+                                 int'(open_vstart[open_head]), int'(open_evl[open_head]), int'(open_nf[open_head]),
+                                 open_eew[open_head]))
+  else $error("masked load line span %0d..%0d, map bytes %0d..%0d", ld_span_low, ld_span_high, ld_low, ld_high);
+
   // debug trace of every reserved slot, with +TRACE_AGEN
   bit trace_on;
   initial trace_on = $test$plusargs("TRACE_AGEN");
@@ -304,6 +411,8 @@ module dvl_agen_checker #(
   cover property (slot_take && slot_pl_kind == `DVL_REQ_MISALIGN);
   c_end :
   cover property (slot_take && slot_pl_kind == `DVL_REQ_END);
+  c_load_run_descends :
+  cover property (ld_line && slot_pl_emap && ld_span_low != int'(slot_pl_map[5:0]));
 
 endmodule
 
@@ -327,6 +436,11 @@ bind dvl_agen dvl_agen_checker #(
     .ld_op_age(ld_op_age),
     .ld_op_mode(ld_op_mode),
     .ld_op_nf(ld_op_nf),
+    .ld_op_eew(ld_op_eew),
+    .ld_op_vm(ld_op_vm),
+    .ld_op_evl(ld_op_evl),
+    .ld_op_vstart(ld_op_vstart),
+    .ld_op_base(ld_op_base),
     .ld_fault_valid(ld_fault_valid),
     .ld_fault_age(ld_fault_age),
     .cancel_valid(cancel_valid),
@@ -353,6 +467,7 @@ bind dvl_agen dvl_agen_checker #(
     .ldreq_age(ldreq_age),
     .ldreq_kind(ldreq_kind),
     .ldreq_vaddr(ldreq_vaddr),
+    .ldreq_vend_ofs(ldreq_vend_ofs),
     .ldreq_slot(ldreq_slot),
     .streq_valid(streq_valid),
     .streq_ready(streq_ready),
