@@ -246,14 +246,28 @@ module dvl_opq_checker #(
 
   // Every live pass-1 line lands in the page records of its entry, or the entry is marked many.
   // The records of one entry hold distinct pages, fill from the first, and have low <= high.
+  // Record bounds are page offsets of bytes, and a line's bytes have the same offsets in the
+  // virtual and the physical page.
   localparam PPN_W = PA_W - 12;
+  localparam LINE_W = PA_W - 6;
 
-  function automatic bit records_hold(input int entry, input logic [PPN_W-1:0] page, input logic [5:0] line);
+  logic [LINE_W-1:0] p1_pa_line_chk;
+  logic [63:0] p1_va_lo_chk;
+  logic [63:0] p1_va_hi_chk;
+
+  always @(posedge clk) begin
+    p1_pa_line_chk <= dvl_opq.p1_pa_line;
+    p1_va_lo_chk <= dvl_opq.p1_va_lo;
+    p1_va_hi_chk <= dvl_opq.p1_va_hi;
+  end
+
+  function automatic bit records_hold(input int entry, input logic [PPN_W-1:0] page, input logic [11:0] lo,
+                                      input logic [11:0] hi);
     if (dvl_opq.u_sq.sq_many_reg[entry]) return 1'b1;
     for (int p = 0; p < SQ_PAGES; p++) begin
       int rec = entry * SQ_PAGES + p;
       if (dvl_opq.u_sq.sq_page_valid_reg[rec] && dvl_opq.u_sq.sq_page_reg[rec*PPN_W+:PPN_W] == page
-          && line >= dvl_opq.u_sq.sq_page_lo_reg[rec*6+:6] && line <= dvl_opq.u_sq.sq_page_hi_reg[rec*6+:6])
+          && lo >= dvl_opq.u_sq.sq_page_lo_reg[rec*12+:12] && hi <= dvl_opq.u_sq.sq_page_hi_reg[rec*12+:12])
         return 1'b1;
     end
     return 1'b0;
@@ -267,7 +281,7 @@ module dvl_opq_checker #(
         if (dvl_opq.u_sq.sq_many_reg[entry]) return 1'b0;
         continue;
       end
-      if (dvl_opq.u_sq.sq_page_lo_reg[rec*6+:6] > dvl_opq.u_sq.sq_page_hi_reg[rec*6+:6]) return 1'b0;
+      if (dvl_opq.u_sq.sq_page_lo_reg[rec*12+:12] > dvl_opq.u_sq.sq_page_hi_reg[rec*12+:12]) return 1'b0;
       for (int q = p + 1; q < SQ_PAGES; q++)
         if (dvl_opq.u_sq.sq_page_valid_reg[entry*SQ_PAGES+q]
             && dvl_opq.u_sq.sq_page_reg[(entry*SQ_PAGES+q)*PPN_W+:PPN_W] == dvl_opq.u_sq.sq_page_reg[rec*PPN_W+:PPN_W])
@@ -276,16 +290,92 @@ module dvl_opq_checker #(
     return 1'b1;
   endfunction
 
+  // a pass-1 line lies in one line, whose index is that of its physical line
+  a_p1_request_one_line :
+  assert property (dvl_opq.u_sq.p1_line |-> p1_va_lo_chk[63:6] == p1_va_hi_chk[63:6]
+                   && p1_pa_line_chk[5:0] == p1_va_lo_chk[11:6]);
+
   a_p1_line_recorded :
   assert property (dvl_opq.u_sq.p1_line && !s_flush_valid |=> records_hold(
       int'($past(dvl_opq.u_sq.p1_sq_reg)),
-      $past(dvl_opq.u_sq.p1_pa_line_reg[PPN_W+5:6]),
-      $past(dvl_opq.u_sq.p1_pa_line_reg[5:0])
+      $past(p1_pa_line_chk[LINE_W-1:6]),
+      $past(p1_va_lo_chk[11:0]),
+      $past(p1_va_hi_chk[11:0])
   ));
 
   for (genvar entry = 0; entry < SQ_DEPTH; entry++) begin : g_records
     a_records_sound :
     assert property (sq_valid_reg[entry] |-> records_sound(entry));
+  end
+
+  // A pass-1 line widens the record of its page to exactly its own bytes, or takes the first
+  // free record with them, or marks the entry many, and leaves the other records as they were.
+  // A record wider than the bytes written would hold loads that meet none of them.
+  logic [SQ_PAGES-1:0] before_valid;
+  logic [SQ_PAGES*PPN_W-1:0] before_page;
+  logic [SQ_PAGES*12-1:0] before_lo;
+  logic [SQ_PAGES*12-1:0] before_hi;
+  logic before_many;
+  logic update_seen;
+  int update_entry;
+  logic [PPN_W-1:0] update_page;
+  logic [11:0] update_lo;
+  logic [11:0] update_hi;
+
+  always @(posedge clk) begin
+    update_seen <= !rst && dvl_opq.u_sq.p1_line;
+    update_entry <= int'(dvl_opq.u_sq.p1_sq_reg);
+    update_page <= p1_pa_line_chk[LINE_W-1:6];
+    update_lo <= p1_va_lo_chk[11:0];
+    update_hi <= p1_va_hi_chk[11:0];
+    for (int p = 0; p < SQ_PAGES; p++) begin
+      automatic int rec = int'(dvl_opq.u_sq.p1_sq_reg) * SQ_PAGES + p;
+      before_valid[p] <= dvl_opq.u_sq.sq_page_valid_reg[rec];
+      before_page[p*PPN_W+:PPN_W] <= dvl_opq.u_sq.sq_page_reg[rec*PPN_W+:PPN_W];
+      before_lo[p*12+:12] <= dvl_opq.u_sq.sq_page_lo_reg[rec*12+:12];
+      before_hi[p*12+:12] <= dvl_opq.u_sq.sq_page_hi_reg[rec*12+:12];
+    end
+    before_many <= dvl_opq.u_sq.sq_many_reg[dvl_opq.u_sq.p1_sq_reg];
+  end
+
+  function automatic bit record_update_exact();
+    bit hit = 1'b0;
+    bit placed = 1'b0;
+    for (int p = 0; p < SQ_PAGES; p++)
+      hit |= before_valid[p] && before_page[p*PPN_W+:PPN_W] == update_page;
+    for (int p = 0; p < SQ_PAGES; p++) begin
+      int rec = update_entry * SQ_PAGES + p;
+      logic valid_now = dvl_opq.u_sq.sq_page_valid_reg[rec];
+      logic [PPN_W-1:0] page_now = dvl_opq.u_sq.sq_page_reg[rec*PPN_W+:PPN_W];
+      logic [11:0] lo_now = dvl_opq.u_sq.sq_page_lo_reg[rec*12+:12];
+      logic [11:0] hi_now = dvl_opq.u_sq.sq_page_hi_reg[rec*12+:12];
+      logic [11:0] lo_was = before_lo[p*12+:12];
+      logic [11:0] hi_was = before_hi[p*12+:12];
+      if (before_valid[p] && before_page[p*PPN_W+:PPN_W] == update_page) begin
+        if (!valid_now || page_now != update_page || lo_now != (update_lo < lo_was ? update_lo : lo_was)
+            || hi_now != (update_hi > hi_was ? update_hi : hi_was))
+          return 1'b0;
+      end else if (before_valid[p]) begin
+        if (!valid_now || page_now != before_page[p*PPN_W+:PPN_W] || lo_now != lo_was || hi_now != hi_was)
+          return 1'b0;
+      end else if (!hit && !placed) begin
+        placed = 1'b1;
+        if (!valid_now || page_now != update_page || lo_now != update_lo || hi_now != update_hi) return 1'b0;
+      end else if (valid_now) begin
+        return 1'b0;
+      end
+    end
+    return dvl_opq.u_sq.sq_many_reg[update_entry] == (before_many || (!hit && !placed));
+  endfunction
+
+  a_record_update_exact :
+  assert property (update_seen |-> record_update_exact());
+
+  // the load port compares a store's age from the cycle before, so it holds while the store's
+  // signature is valid
+  for (genvar entry = 0; entry < SQ_DEPTH; entry++) begin : g_sig_age
+    a_sig_age_stable :
+    assert property (dvl_opq.sq_sig_valid[entry] |-> $stable(dvl_opq.sq_sig_age[entry*AGE_W+:AGE_W]));
   end
 
   a_idle_empty :
