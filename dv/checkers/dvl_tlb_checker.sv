@@ -28,6 +28,7 @@ module dvl_tlb_checker #(
     input [     AGE_W-1:0] ldreq_age,
     input [`DVL_REQ_W-1:0] ldreq_kind,
     input [          63:0] ldreq_vaddr,
+    input [           5:0] ldreq_vend_ofs,
     input [    SLOT_W-1:0] ldreq_slot,
 
     input                   tk_valid,
@@ -44,8 +45,8 @@ module dvl_tlb_checker #(
     input [SQ_DEPTH*SIG_W-1:0] sq_sig,
     input [SQ_DEPTH*SQ_PAGES-1:0] sq_page_valid,
     input [SQ_DEPTH*SQ_PAGES*(LINE_W-6)-1:0] sq_page,
-    input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_lo,
-    input [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_hi,
+    input [SQ_DEPTH*SQ_PAGES*12-1:0] sq_page_lo,
+    input [SQ_DEPTH*SQ_PAGES*12-1:0] sq_page_hi,
     input [SQ_DEPTH-1:0] sq_many,
     input ld_t2_park,
     input [SQ_DEPTH-1:0] ld_t2_park_sig,
@@ -176,7 +177,8 @@ module dvl_tlb_checker #(
 
   // handshake stability
   a_ldreq_hold: assert property (ldreq_valid && !ldreq_ready && !s_flush_valid && !cancel_valid |=> ldreq_valid
-      && $stable(ldreq_age) && $stable(ldreq_kind) && $stable(ldreq_vaddr) && $stable(ldreq_slot));
+      && $stable(ldreq_age) && $stable(ldreq_kind) && $stable(ldreq_vaddr) && $stable(ldreq_vend_ofs)
+      && $stable(ldreq_slot));
   a_streq_hold: assert property (streq_valid && !streq_ready && !s_flush_valid |=> streq_valid
       && $stable(streq_vaddr) && $stable(streq_age));
   a_tk_hold: assert property (tk_valid && !tk_ready |=> tk_valid && $stable(tk_slot) && $stable(tk_age)
@@ -220,17 +222,39 @@ module dvl_tlb_checker #(
 
   a_fill_count: assert property (fills_out <= requests_in);
 
-  // store ordering: a load line waits on an older store only where the store's page records hold
-  // the line, and leaves only where the records or the signature miss it
+  // A line request reads the bytes from ldreq_vaddr[5:0] to ldreq_vend_ofs of its line.
+  a_ldreq_span: assert property (ldreq_valid && ldreq_kind == `DVL_REQ_LINE |-> ldreq_vend_ofs >= ldreq_vaddr[5:0])
+  else $error("line request %h ends at offset %0d, below its first byte", ldreq_vaddr, ldreq_vend_ofs);
+
+  // byte span of each request in the page, kept by park entry from its acceptance
+  logic [NPARK*12-1:0] span_first;
+  logic [NPARK*6-1:0] span_end;
+
+  always @(posedge clk) begin
+    if (park_alloc) begin
+      span_first[park_alloc_index*12+:12] <= ldreq_vaddr[11:0];
+      span_end[park_alloc_index*6+:6] <= ldreq_vend_ofs;
+    end
+  end
+
+  wire [11:0] ld_t2_first = span_first[park_index*12+:12];
+  wire [11:0] ld_t2_last = {ld_t2_first[11:6], span_end[park_index*6+:6]};
+
+  // store ordering: a load line waits on an older store only where the store's signature has the
+  // line and its page records meet the line's bytes, and leaves only where one of them misses
   localparam PPN_W = LINE_W - 6;
   localparam SIG_IDX_W = $clog2(SIG_W);
 
-  function automatic bit store_records(input bit [LINE_W-1:0] line, input int store);
+  a_t2_line_offset: assert property ((ld_t2_park || ld_t2_live) |-> ld_t2_line[5:0] == ld_t2_first[11:6])
+  else $error("load line %h in t2 is not the line of its request at page offset %h", ld_t2_line, ld_t2_first);
+
+  function automatic bit store_records(input bit [PPN_W-1:0] page, input bit [11:0] first, input bit [11:0] last,
+                                       input int store);
     if (sq_many[store]) return 1'b1;
-    for (int page = 0; page < SQ_PAGES; page++) begin
-      int rec = store * SQ_PAGES + page;
-      if (sq_page_valid[rec] && sq_page[rec*PPN_W+:PPN_W] == line[LINE_W-1:6]
-          && line[5:0] >= sq_page_lo[rec*6+:6] && line[5:0] <= sq_page_hi[rec*6+:6])
+    for (int p = 0; p < SQ_PAGES; p++) begin
+      int rec = store * SQ_PAGES + p;
+      if (sq_page_valid[rec] && sq_page[rec*PPN_W+:PPN_W] == page
+          && last >= sq_page_lo[rec*12+:12] && first <= sq_page_hi[rec*12+:12])
         return 1'b1;
     end
     return 1'b0;
@@ -243,21 +267,28 @@ module dvl_tlb_checker #(
     return index;
   endfunction
 
-  function automatic bit store_holds(input bit [LINE_W-1:0] line, input bit [AGE_W-1:0] age);
+  function automatic bit store_signature(input bit [LINE_W-1:0] line, input bit [AGE_W-1:0] age, input int store);
+    return sq_sig_valid[store] && age_younger(age, sq_sig_age[store*AGE_W+:AGE_W])
+        && sq_sig[store*SIG_W+line_sig(line)];
+  endfunction
+
+  function automatic bit store_holds(input bit [LINE_W-1:0] line, input bit [11:0] first, input bit [11:0] last,
+                                     input bit [AGE_W-1:0] age);
     for (int store = 0; store < SQ_DEPTH; store++)
-      if (sq_sig_valid[store] && age_younger(age, sq_sig_age[store*AGE_W+:AGE_W])
-          && sq_sig[store*SIG_W+line_sig(line)] && store_records(line, store))
-        return 1'b1;
+      if (store_signature(line, age, store) && store_records(line[LINE_W-1:6], first, last, store)) return 1'b1;
     return 1'b0;
   endfunction
 
   for (genvar store = 0; store < SQ_DEPTH; store++) begin : g_store_park
-    a_park_in_records: assert property (ld_t2_park && ld_t2_park_sig[store] |-> store_records(ld_t2_line, store))
-    else $error("load line %h parks on store %0d outside its page records", ld_t2_line, store);
+    a_park_in_records: assert property (ld_t2_park && ld_t2_park_sig[store] |-> store_signature(ld_t2_line,
+        ld_t2_age, store) && store_records(ld_t2_line[LINE_W-1:6], ld_t2_first, ld_t2_last, store))
+    else $error("load line %h bytes %h to %h parks on store %0d, which does not hold it", ld_t2_line, ld_t2_first,
+                ld_t2_last, store);
   end
 
-  a_live_past_store: assert property (ld_t2_live |-> !store_holds(ld_t2_line, ld_t2_age))
-  else $error("load line %h age %0d leaves past an older store that holds it", ld_t2_line, ld_t2_age);
+  a_live_past_store: assert property (ld_t2_live |-> !store_holds(ld_t2_line, ld_t2_first, ld_t2_last, ld_t2_age))
+  else $error("load line %h bytes %h to %h age %0d leaves past an older store that holds it", ld_t2_line, ld_t2_first,
+              ld_t2_last, ld_t2_age);
 
   // walk slots
   function automatic bit walk_duplicate(input bit [NWALK-1:0] busy, input bit [NWALK-1:0] inval,
@@ -692,6 +723,7 @@ bind dvl_tlb dvl_tlb_checker #(
     .ldreq_age(ldreq_age),
     .ldreq_kind(ldreq_kind),
     .ldreq_vaddr(ldreq_vaddr),
+    .ldreq_vend_ofs(ldreq_vend_ofs),
     .ldreq_slot(ldreq_slot),
     .tk_valid(tk_valid),
     .tk_ready(tk_ready),
