@@ -40,6 +40,7 @@ module dvl_tlb_formal #(
     input [     `DVL_REQ_W-1:0] ldreq_kind,
     input                       ldreq_dead,
     input [               63:0] ldreq_vaddr,
+    input [                5:0] ldreq_vend_ofs,
     input [         SLOT_W-1:0] ldreq_slot,
     input                       tk_ready,
     input [       SQ_DEPTH-1:0] sq_sig_valid,
@@ -47,8 +48,8 @@ module dvl_tlb_formal #(
     input [ SQ_DEPTH*SIG_W-1:0] sq_sig,
     input [        RECORDS-1:0] sq_page_valid,
     input [  RECORDS*PPN_W-1:0] sq_page,
-    input [      RECORDS*6-1:0] sq_page_lo,
-    input [      RECORDS*6-1:0] sq_page_hi,
+    input [     RECORDS*12-1:0] sq_page_lo,
+    input [     RECORDS*12-1:0] sq_page_hi,
     input [       SQ_DEPTH-1:0] sq_many,
     input                       streq_valid,
     input [          AGE_W-1:0] streq_age,
@@ -94,6 +95,7 @@ module dvl_tlb_formal #(
   localparam LINE_W = PA_W - 6;
   localparam SIG_IDX_W = $clog2(SIG_W);
   localparam SEL_W = TLB_WAYS + TLB_SP;
+  localparam PARK_W = (NPARK > 1) ? $clog2(NPARK) : 1;
 
   wire                    ldreq_ready;
   wire                    ld_fault_valid;
@@ -178,6 +180,7 @@ module dvl_tlb_formal #(
       .ldreq_kind(ldreq_kind),
       .ldreq_dead(ldreq_dead),
       .ldreq_vaddr(ldreq_vaddr),
+      .ldreq_vend_ofs(ldreq_vend_ofs),
       .ldreq_slot(ldreq_slot),
       .ld_fault_valid(ld_fault_valid),
       .ld_fault_age(ld_fault_age),
@@ -281,6 +284,8 @@ module dvl_tlb_formal #(
   wire [2*TLB_WAYS-1:0] read_way = dut.u_array.read_way;
   wire [2*TLB_SP-1:0] read_sp = dut.u_array.read_sp;
 
+  `include "dvl_func.vh"
+
   // reset in the first cycle
   reg started = 1'b0;
 
@@ -373,6 +378,7 @@ module dvl_tlb_formal #(
     held_vpn  <= m_ptw_req_vpn;
   end
 
+`ifndef DVL_FORMAL_STORE_ORDER
   always @(posedge clk) begin
     if (check) begin
       // a walk request names a slot and holds until it is taken
@@ -394,14 +400,112 @@ module dvl_tlb_formal #(
 `endif
     end
   end
+`endif
+
+`ifdef DVL_FORMAL_STORE_ORDER
+  // Store order at the load port. The harness keeps the bytes of every request, by park entry,
+  // from its acceptance, and checks each T2 decision against them and the store records. The
+  // signature index is the one the port reads with the translation, since the fold is not under
+  // proof here.
+  localparam PAGES = RECORDS / SQ_DEPTH;
+
+  // a line request reads ldreq_vaddr[5:0] to ldreq_vend_ofs of its line, and a store's age holds
+  // while its signature is valid, because the port compares the age of the cycle before
+  reg [SQ_DEPTH*AGE_W-1:0] last_sq_age;
+
+  always @(posedge clk) last_sq_age <= sq_sig_age;
+
+  integer q;
+
+  always @* begin
+    if (ldreq_valid && ldreq_kind == `DVL_REQ_LINE) assume (ldreq_vend_ofs >= ldreq_vaddr[5:0]);
+    if (started) begin
+      for (q = 0; q < SQ_DEPTH; q = q + 1) begin
+        if (sq_sig_valid[q]) assume (sq_sig_age[q*AGE_W+:AGE_W] == last_sq_age[q*AGE_W+:AGE_W]);
+      end
+    end
+  end
+
+  reg [NPARK*12-1:0] span_first;
+  reg [NPARK*6-1:0] span_end;
+
+  always @(posedge clk) begin
+    if (dut.u_ld.take_new) begin
+      span_first[dut.u_ld.park_alloc_index*12+:12] <= ldreq_vaddr[11:0];
+      span_end[dut.u_ld.park_alloc_index*6+:6] <= ldreq_vend_ofs;
+    end
+  end
+
+  wire [PARK_W-1:0] t2_entry = dut.u_ld.l2_entry_reg;
+  wire [11:0] t2_first = span_first[t2_entry*12+:12];
+  wire [11:0] t2_last = {t2_first[11:6], span_end[t2_entry*6+:6]};
+  wire [LINE_W-1:0] t2_line = dut.u_ld.l2_bare_reg ? dut.u_ld.ld_line_bare : dut.u_ld.ld_line_tr;
+  wire [SIG_IDX_W-1:0] t2_sig = dut.u_ld.l2_bare_reg ? dut.u_ld.l2_bare_sig_reg : dut.u_ld.ld_sig_idx;
+  wire t2_park = dut.u_ld.ld_park;
+  wire t2_live = dut.u_ld.ld_emit && dut.u_ld.ld_emit_fill == `DVL_FILL_LIVE;
+
+  // older stores whose signature has the line and whose records meet its bytes
+  reg [SQ_DEPTH-1:0] t2_holds;
+  reg t2_meet;
+  integer st;
+  integer rp;
+
+  always @* begin
+    for (st = 0; st < SQ_DEPTH; st = st + 1) begin
+      t2_meet = sq_many[st];
+      for (rp = 0; rp < PAGES; rp = rp + 1) begin
+        if (sq_page_valid[st*PAGES+rp] && sq_page[(st*PAGES+rp)*PPN_W+:PPN_W] == t2_line[LINE_W-1:6]
+            && t2_last >= sq_page_lo[(st*PAGES+rp)*12+:12] && t2_first <= sq_page_hi[(st*PAGES+rp)*12+:12])
+          t2_meet = 1'b1;
+      end
+      t2_holds[st] = sq_sig_valid[st] && age_younger(dut.u_ld.l2_age_reg, sq_sig_age[st*AGE_W+:AGE_W])
+          && sq_sig[st*SIG_W+t2_sig] && t2_meet;
+    end
+  end
+
+  wire [NPARK-1:0] park_own = dut.u_ld.u_park.own_reg;
+  wire [NPARK-1:0] park_parked = dut.u_ld.u_park.parked_reg;
+  wire [PARK_W-1:0] t1_entry = dut.u_ld.l1_entry_reg;
+
+  always @(posedge clk) begin
+    if (check) begin
+      // a request parks on a store only where the store holds it, and never leaves past one
+      if (t2_park) park_on_holder : assert ((dut.u_ld.ld_park_sig & ~t2_holds) == {SQ_DEPTH{1'b0}});
+      if (t2_live) live_past_none : assert (t2_holds == {SQ_DEPTH{1'b0}});
+      if (t2_park || t2_live) t2_own_line : assert (t2_line[5:0] == t2_first[11:6]);
+
+      // strengthening: every request in T1 and T2 carries the bytes it came with
+      if (dut.u_ld.l1_valid_reg)
+        t1_span : assert (park_own[t1_entry] && !park_parked[t1_entry]
+                          && dut.u_ld.l1_vaddr_reg[11:0] == span_first[t1_entry*12+:12]
+                          && dut.u_ld.l1_vend_ofs_reg == span_end[t1_entry*6+:6]);
+      if (dut.u_ld.l2_valid_reg)
+        t2_span : assert (park_own[t2_entry] && !park_parked[t2_entry]
+                          && dut.u_ld.l2_vaddr_reg[11:0] == t2_first
+                          && dut.u_ld.l2_vend_ofs_reg == span_end[t2_entry*6+:6]);
+      if (dut.u_ld.l1_valid_reg && dut.u_ld.l2_valid_reg) t1_t2_apart : assert (t1_entry != t2_entry);
+    end
+  end
+
+  // strengthening: so does every request in the park queue
+  genvar pe;
+  generate
+    for (pe = 0; pe < NPARK; pe = pe + 1) begin : g_park_span
+      always @(posedge clk) begin
+        if (check && park_own[pe])
+          park_span : assert (dut.u_ld.u_park.vaddr_reg[pe*64+:12] == span_first[pe*12+:12]
+                              && dut.u_ld.u_park.vend_ofs_reg[pe*6+:6] == span_end[pe*6+:6]);
+        if (check && park_parked[pe]) parked_owned : assert (park_own[pe]);
+      end
+    end
+  endgenerate
+`endif
 
 `ifdef DVL_FORMAL_IDLE_RULE
   // multiple hits
   localparam SET_W = (TLB_SETS > 1) ? $clog2(TLB_SETS) : 1;
   localparam TAG_W = VPN_W - 2 - SET_W;
   localparam ASID_W = `DVL_ASID_W;
-
-  `include "dvl_func.vh"
 
   function automatic one_hot;
     input [SEL_W-1:0] select;
