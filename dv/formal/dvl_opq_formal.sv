@@ -64,7 +64,9 @@ module dvl_opq_formal (
   localparam SIG_W = 4;
   localparam PA_W = 14;
   localparam PPN_W = PA_W - 12;
-  localparam RECORDS = SQ_DEPTH * 2;
+  localparam LINE_W = PA_W - 6;
+  localparam SQ_PAGES = 2;
+  localparam RECORDS = SQ_DEPTH * SQ_PAGES;
 
   wire                      s_uop_ready;
   wire                      m_cpl_valid;
@@ -116,8 +118,8 @@ module dvl_opq_formal (
   wire [SQ_DEPTH*SIG_W-1:0] sq_sig;
   wire [       RECORDS-1:0] sq_page_valid;
   wire [ RECORDS*PPN_W-1:0] sq_page;
-  wire [     RECORDS*6-1:0] sq_page_lo;
-  wire [     RECORDS*6-1:0] sq_page_hi;
+  wire [    RECORDS*12-1:0] sq_page_lo;
+  wire [    RECORDS*12-1:0] sq_page_hi;
   wire [      SQ_DEPTH-1:0] sq_many;
   wire                      ld_cpl_ready;
   wire                      sth_valid;
@@ -444,6 +446,157 @@ module dvl_opq_formal (
       assert (dut.u_sq.sq_tail_reg == sq_head + (sq_valid[sq_head] && sq_valid[sq_second]
                         ? 1'b0 : sq_valid[sq_head]));
     end
+  end
+
+  // Store page records. A pass-1 line lies in one line of the physical page it names, and its
+  // record bounds are the page offsets of its first and last byte.
+  reg [LINE_W-1:0] p1_pa_line_seen;
+  reg [63:0] p1_va_lo_seen;
+  reg [63:0] p1_va_hi_seen;
+
+  always @(posedge clk) begin
+    p1_pa_line_seen <= p1_pa_line;
+    p1_va_lo_seen <= p1_va_lo;
+    p1_va_hi_seen <= p1_va_hi;
+  end
+
+  wire p1_line = dut.u_sq.p1_line;
+  wire p1_entry = dut.u_sq.p1_sq_reg;
+  wire [PPN_W-1:0] line_page = p1_pa_line_seen[LINE_W-1:6];
+  wire [11:0] line_lo = p1_va_lo_seen[11:0];
+  wire [11:0] line_hi = p1_va_hi_seen[11:0];
+
+  always @* begin
+    if (check && p1_line)
+      assume (p1_va_lo_seen <= p1_va_hi_seen && p1_va_lo_seen[63:6] == p1_va_hi_seen[63:6]
+              && p1_pa_line_seen[5:0] == p1_va_lo_seen[11:6]);
+  end
+
+  // the records of the entry a line updates, as they were before the update
+  reg update_seen = 1'b0;
+  reg update_entry;
+  reg [PPN_W-1:0] update_page;
+  reg [11:0] update_lo;
+  reg [11:0] update_hi;
+  reg [SQ_PAGES-1:0] before_valid;
+  reg [SQ_PAGES*PPN_W-1:0] before_page;
+  reg [SQ_PAGES*12-1:0] before_lo;
+  reg [SQ_PAGES*12-1:0] before_hi;
+  reg before_many;
+
+  always @(posedge clk) begin
+    update_seen <= check && p1_line;
+    update_entry <= p1_entry;
+    update_page <= line_page;
+    update_lo <= line_lo;
+    update_hi <= line_hi;
+    before_valid <= dut.u_sq.sq_page_valid_reg[p1_entry*SQ_PAGES+:SQ_PAGES];
+    before_page <= dut.u_sq.sq_page_reg[p1_entry*SQ_PAGES*PPN_W+:SQ_PAGES*PPN_W];
+    before_lo <= dut.u_sq.sq_page_lo_reg[p1_entry*SQ_PAGES*12+:SQ_PAGES*12];
+    before_hi <= dut.u_sq.sq_page_hi_reg[p1_entry*SQ_PAGES*12+:SQ_PAGES*12];
+    before_many <= dut.u_sq.sq_many_reg[p1_entry];
+  end
+
+  // The record of the line's page widens to exactly the line's bytes, or the first free record
+  // takes the page and those bytes, or the entry is marked many. The other records stay.
+  reg [SQ_PAGES-1:0] expect_valid;
+  reg [SQ_PAGES*PPN_W-1:0] expect_page;
+  reg [SQ_PAGES*12-1:0] expect_lo;
+  reg [SQ_PAGES*12-1:0] expect_hi;
+  reg expect_hit;
+  reg expect_placed;
+  integer rp;
+
+  always @* begin
+    expect_hit = 1'b0;
+    for (rp = 0; rp < SQ_PAGES; rp = rp + 1)
+      if (before_valid[rp] && before_page[rp*PPN_W+:PPN_W] == update_page) expect_hit = 1'b1;
+    expect_placed = 1'b0;
+    expect_valid = before_valid;
+    expect_page = before_page;
+    expect_lo = before_lo;
+    expect_hi = before_hi;
+    for (rp = 0; rp < SQ_PAGES; rp = rp + 1) begin
+      if (before_valid[rp] && before_page[rp*PPN_W+:PPN_W] == update_page) begin
+        if (update_lo < before_lo[rp*12+:12]) expect_lo[rp*12+:12] = update_lo;
+        if (update_hi > before_hi[rp*12+:12]) expect_hi[rp*12+:12] = update_hi;
+      end else if (!before_valid[rp] && !expect_hit && !expect_placed) begin
+        expect_placed = 1'b1;
+        expect_valid[rp] = 1'b1;
+        expect_page[rp*PPN_W+:PPN_W] = update_page;
+        expect_lo[rp*12+:12] = update_lo;
+        expect_hi[rp*12+:12] = update_hi;
+      end
+    end
+  end
+
+  // a valid record's page, low and high bytes, from the registers
+  function automatic [PPN_W+24:0] record_now;
+    input integer entry;
+    input integer slot;
+    begin
+      record_now = {
+        dut.u_sq.sq_page_valid_reg[entry*SQ_PAGES+slot],
+        dut.u_sq.sq_page_reg[(entry*SQ_PAGES+slot)*PPN_W+:PPN_W],
+        dut.u_sq.sq_page_lo_reg[(entry*SQ_PAGES+slot)*12+:12],
+        dut.u_sq.sq_page_hi_reg[(entry*SQ_PAGES+slot)*12+:12]
+      };
+    end
+  endfunction
+
+  generate
+    for (i = 0; i < SQ_PAGES; i = i + 1) begin : g_record_update
+      always @(posedge clk) begin
+        if (check && update_seen) begin
+          if (expect_valid[i])
+            record_exact : assert (record_now(update_entry, i) == {1'b1, expect_page[i*PPN_W+:PPN_W],
+                                                                   expect_lo[i*12+:12], expect_hi[i*12+:12]});
+          else record_free : assert (!dut.u_sq.sq_page_valid_reg[update_entry*SQ_PAGES+i]);
+        end
+      end
+    end
+
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin : g_records
+      always @(posedge clk) begin
+        if (check && update_seen && update_entry == i)
+          many_exact : assert (dut.u_sq.sq_many_reg[i] == (before_many || (!expect_hit && !expect_placed)));
+
+        // records hold distinct pages, fill from the first, bound a range of bytes, and the
+        // entry is many only with every record in use
+        if (check) begin
+          records_ordered :
+          assert (!(dut.u_sq.sq_page_valid_reg[i*SQ_PAGES+1] && !dut.u_sq.sq_page_valid_reg[i*SQ_PAGES]));
+          records_distinct :
+          assert (!(dut.u_sq.sq_page_valid_reg[i*SQ_PAGES+1]
+                    && dut.u_sq.sq_page_reg[(i*SQ_PAGES+1)*PPN_W+:PPN_W]
+                       == dut.u_sq.sq_page_reg[i*SQ_PAGES*PPN_W+:PPN_W]));
+          if (dut.u_sq.sq_many_reg[i]) many_full : assert (&dut.u_sq.sq_page_valid_reg[i*SQ_PAGES+:SQ_PAGES]);
+          if (dut.u_sq.sq_page_valid_reg[i*SQ_PAGES])
+            record0_range : assert (dut.u_sq.sq_page_lo_reg[i*SQ_PAGES*12+:12]
+                                    <= dut.u_sq.sq_page_hi_reg[i*SQ_PAGES*12+:12]);
+          if (dut.u_sq.sq_page_valid_reg[i*SQ_PAGES+1])
+            record1_range : assert (dut.u_sq.sq_page_lo_reg[(i*SQ_PAGES+1)*12+:12]
+                                    <= dut.u_sq.sq_page_hi_reg[(i*SQ_PAGES+1)*12+:12]);
+        end
+      end
+    end
+  endgenerate
+
+  // every live pass-1 line lands in a record of its page that holds its bytes, or the entry is many
+  reg line_held;
+
+  always @* begin
+    line_held = dut.u_sq.sq_many_reg[update_entry];
+    for (rp = 0; rp < SQ_PAGES; rp = rp + 1)
+      if (dut.u_sq.sq_page_valid_reg[update_entry*SQ_PAGES+rp]
+          && dut.u_sq.sq_page_reg[(update_entry*SQ_PAGES+rp)*PPN_W+:PPN_W] == update_page
+          && update_lo >= dut.u_sq.sq_page_lo_reg[(update_entry*SQ_PAGES+rp)*12+:12]
+          && update_hi <= dut.u_sq.sq_page_hi_reg[(update_entry*SQ_PAGES+rp)*12+:12])
+        line_held = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (check && update_seen) line_recorded : assert (line_held);
   end
 
 endmodule
