@@ -43,6 +43,7 @@ module tb_tlb #(
   logic [`DVL_REQ_W-1:0] ldreq_kind = 0;
   logic ldreq_dead = 0;
   logic [63:0] ldreq_vaddr = 0;
+  logic [5:0] ldreq_vend_ofs = 0;
   logic [SLOT_W-1:0] ldreq_slot = 0;
   logic ld_fault_valid;
   logic [AGE_W-1:0] ld_fault_age;
@@ -59,8 +60,8 @@ module tb_tlb #(
   logic [SQ_DEPTH*SIG_W-1:0] sq_sig = 0;
   logic [SQ_DEPTH*SQ_PAGES-1:0] sq_page_valid = 0;
   logic [SQ_DEPTH*SQ_PAGES*(PA_W-12)-1:0] sq_page = 0;
-  logic [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_lo = 0;
-  logic [SQ_DEPTH*SQ_PAGES*6-1:0] sq_page_hi = 0;
+  logic [SQ_DEPTH*SQ_PAGES*12-1:0] sq_page_lo = 0;
+  logic [SQ_DEPTH*SQ_PAGES*12-1:0] sq_page_hi = 0;
   logic [SQ_DEPTH-1:0] sq_many = 0;
   logic streq_valid = 0;
   logic streq_ready;
@@ -309,6 +310,7 @@ module tb_tlb #(
     bit [AGE_W-1:0] age;
     bit [1:0] kind;
     u64 va;
+    int vend_ofs;
     longint kill_cycle;
     bit has_expect;
     u64 expect_line;
@@ -337,12 +339,23 @@ module tb_tlb #(
     return -1;
   endfunction
 
-  function automatic bit push_load(bit [AGE_W-1:0] age, bit [1:0] kind, u64 va);
+  // A line request reads from its first byte to vend_ofs in its line. Without an end given, the
+  // span is drawn: the whole rest of the line, one byte, or a random end.
+  function automatic int rand_vend(u64 va);
+    int first = int'(va & 63);
+    int r = $urandom_range(0, 99);
+    if (r < 20) return 63;
+    if (r < 40) return first;
+    return $urandom_range(first, 63);
+  endfunction
+
+  function automatic bit push_load(bit [AGE_W-1:0] age, bit [1:0] kind, u64 va, int vend_ofs = -1);
     load_t l;
     int s;
     l.age = age;
     l.kind = kind;
     l.va = va;
+    l.vend_ofs = (vend_ofs < 0) ? rand_vend(va) : vend_ofs;
     l.kill_cycle = -1;
     l.has_expect = 0;
     l.expect_line = 0;
@@ -370,8 +383,8 @@ module tb_tlb #(
   store_t sp_expect[$];
   int stores_done = 0;
 
-  // fake store queue for signature parking: signature, page records with their line ranges, and
-  // the flag for a store over more pages than it has records
+  // fake store queue for signature parking: signature, page records with the page offsets of
+  // their lowest and highest byte, and the flag for a store over more pages than it has records
   bit [AGE_W-1:0] sq_age_model[SQ_DEPTH];
   bit [SIG_W-1:0] sq_sig_model[SQ_DEPTH];
   bit sq_page_valid_model[SQ_DEPTH][SQ_PAGES];
@@ -381,14 +394,35 @@ module tb_tlb #(
   bit sq_many_model[SQ_DEPTH];
   bit [SQ_DEPTH-1:0] sq_valid_prev = 0;
   int range_pass_seen = 0;
+  int byte_pass_seen = 0;
+  int park_checked = 0;
 
-  function automatic bit records_hold(int q, u64 line);
+  // a record holds a load when some byte of the load's span lies in the record's byte range
+  function automatic bit records_hold(int q, u64 line, int first, int last);
     if (sq_many_model[q]) return 1;
     for (int p = 0; p < SQ_PAGES; p++)
-      if (sq_page_valid_model[q][p] && sq_page_model[q][p] == (line >> 6) && int'(line & 63) >= sq_lo_model[q][p]
-          && int'(line & 63) <= sq_hi_model[q][p])
+      if (sq_page_valid_model[q][p] && sq_page_model[q][p] == (line >> 6)) begin
+        for (int b = first; b <= last; b++) if (b >= sq_lo_model[q][p] && b <= sq_hi_model[q][p]) return 1;
+      end
+    return 0;
+  endfunction
+
+  // the same by lines, as the records were compared before they kept bytes
+  function automatic bit records_hold_line(int q, u64 line);
+    if (sq_many_model[q]) return 1;
+    for (int p = 0; p < SQ_PAGES; p++)
+      if (sq_page_valid_model[q][p] && sq_page_model[q][p] == (line >> 6) && int'(line & 63) >= sq_lo_model[q][p] / 64
+          && int'(line & 63) <= sq_hi_model[q][p] / 64)
         return 1;
     return 0;
+  endfunction
+
+  function automatic int span_first(load_t l);
+    return int'(l.va & 12'hfff);
+  endfunction
+
+  function automatic int span_last(load_t l);
+    return int'(l.va & 12'hfc0) + l.vend_ofs;
   endfunction
 
   // drives the records of store q from the model
@@ -398,8 +432,8 @@ module tb_tlb #(
       automatic int r = q * SQ_PAGES + p;
       sq_page_valid[r] <= sq_page_valid_model[q][p];
       sq_page[r*(PA_W-12)+:(PA_W-12)] <= (PA_W - 12)'(sq_page_model[q][p]);
-      sq_page_lo[r*6+:6] <= 6'(sq_lo_model[q][p]);
-      sq_page_hi[r*6+:6] <= 6'(sq_hi_model[q][p]);
+      sq_page_lo[r*12+:12] <= 12'(sq_lo_model[q][p]);
+      sq_page_hi[r*12+:12] <= 12'(sq_hi_model[q][p]);
     end
   endtask
 
@@ -481,6 +515,7 @@ module tb_tlb #(
           ldreq_age <= ld_cur.age;
           ldreq_kind <= ld_cur.kind;
           ldreq_vaddr <= ld_cur.va;
+          ldreq_vend_ofs <= 6'(ld_cur.vend_ofs);
           ldreq_slot <= SLOT_W'(s);
           slot_used[s] = 1;
         end else begin
@@ -504,15 +539,20 @@ module tb_tlb #(
           fail("ld_fault pulse without a fault output");
         end
         if (tk_fill == `DVL_FILL_LIVE && ld_open.exists(int'(tk_slot))) begin
+          automatic load_t l = ld_open[int'(tk_slot)];
           automatic int idx = ref_sig(u64'(tk_line));
           automatic bit passed = 0;
+          automatic bit passed_line = 0;
           for (int q = 0; q < SQ_DEPTH; q++)
-            if (sq_valid_prev[q] && age_younger(ld_open[int'(tk_slot)].age, sq_age_model[q]) && sq_sig_model[q][idx]) begin
-              if (records_hold(q, u64'(tk_line)))
-                fail($sformatf("slot %0d went out past older store %0d on signature %0d", tk_slot, q, idx));
+            if (sq_valid_prev[q] && age_younger(l.age, sq_age_model[q]) && sq_sig_model[q][idx]) begin
+              if (records_hold(q, u64'(tk_line), span_first(l), span_last(l)))
+                fail($sformatf("slot %0d bytes %h to %h went out past older store %0d on signature %0d", tk_slot,
+                               span_first(l), span_last(l), q, idx));
               else passed = 1;
+              if (records_hold_line(q, u64'(tk_line))) passed_line = 1;
             end
           if (passed) range_pass_seen++;
+          if (passed_line) byte_pass_seen++;
         end
       end else if (ld_fault_valid && !(tk_valid && tk_new)) begin
         fail("ld_fault pulse without a new output");
@@ -575,6 +615,35 @@ module tb_tlb #(
       sq_valid_prev <= sq_sig_valid;
     end else begin
       tk_new <= 1;
+    end
+  end
+
+  // Every park on stores in t2 is checked against the model: each store it waits on is older,
+  // valid, has the signature bit of the line and a record that shares a byte with the request.
+  always @(posedge clk) begin
+    if (!rst && dut.u_ld.ld_park && dut.u_ld.ld_park_sig != '0) begin
+      automatic int s = int'(dut.u_ld.l2_slot_reg);
+      if (!ld_open.exists(s)) begin
+        fail($sformatf("t2 parks slot %0d on stores with no request open", s));
+      end else begin
+        automatic load_t l = ld_open[s];
+        automatic xlate_t x = ref_translate(l.va, 0);
+        if (l.has_expect) begin
+          x.fault = 0;
+          x.line = l.expect_line;
+        end
+        if (x.fault) begin
+          fail($sformatf("slot %0d va %h parks on stores, but its translation faults", s, l.va));
+        end else begin
+          for (int q = 0; q < SQ_DEPTH; q++)
+            if (dut.u_ld.ld_park_sig[q] && !(sq_sig_valid[q] && age_younger(l.age, sq_age_model[q])
+                                             && sq_sig_model[q][ref_sig(x.line)]
+                                             && records_hold(q, x.line, span_first(l), span_last(l))))
+              fail($sformatf("slot %0d bytes %h to %h of line %h parks on store %0d, which does not hold it", s,
+                             span_first(l), span_last(l), x.line, q));
+          park_checked++;
+        end
+      end
     end
   end
 
@@ -1037,7 +1106,7 @@ module tb_tlb #(
 
   // older stores with random signatures, armed while the unit is quiet. A quarter of them cover
   // more pages than they have records, and the others record pages the traffic uses, with random
-  // line ranges.
+  // byte ranges.
   task automatic arm_stores(int density);
     for (int q = 0; q < SQ_DEPTH; q++) begin
       sq_age_model[q] = next_age - AGE_W'(q) ;
@@ -1047,8 +1116,8 @@ module tb_tlb #(
       sq_many_model[q] = ($urandom_range(0, 3) == 0);
       for (int p = 0; p < SQ_PAGES; p++) begin
         automatic xlate_t x = ref_translate(rand_va(), 0);
-        automatic int a = $urandom_range(0, 63);
-        automatic int b = $urandom_range(0, 63);
+        automatic int a = $urandom_range(0, 4095);
+        automatic int b = $urandom_range(0, 4095);
         sq_page_valid_model[q][p] = !x.fault && (p == 0 || sq_page_valid_model[q][p-1]) && ($urandom_range(0, 4) != 0);
         sq_page_model[q][p] = x.line >> 6;
         sq_lo_model[q][p] = (a < b) ? a : b;
@@ -1174,13 +1243,18 @@ module tb_tlb #(
     end
   endtask
 
-  // a load of va and one older store with the signature bit of its line, record 0 on the line's
-  // page or the next one and record 1 (when valid) on the line's page, each with the line range given
-  task automatic record_case(u64 va, bit other0, int lo0, int hi0, bit valid1, int lo1, int hi1, bit many,
-                             bit expect_park);
+  // A load of the bytes from va to vend_ofs in its line, and one older store with the signature bit
+  // of the line, record 0 on the line's page or the next one and record 1 (when valid) on the
+  // line's page, each with the byte range given as page offsets. The model decides the park, and
+  // a directed case names the outcome it was written for (expect_park below 0 names none).
+  task automatic record_case(u64 va, int vend_ofs, bit other0, int lo0, int hi0, bit valid1, int lo1, int hi1,
+                             bit many, int expect_park);
     bit [AGE_W-1:0] store_age = new_age();
     bit [AGE_W-1:0] load_age = new_age();
     xlate_t x = ref_translate(va, 0);
+    int first = int'(va & 12'hfff);
+    int last = int'(va & 12'hfc0) + vend_ofs;
+    bit model_park;
     int seen_before;
     sq_age_model[0] = store_age;
     sq_sig_model[0] = '0;
@@ -1196,22 +1270,35 @@ module tb_tlb #(
       sq_lo_model[0][p] = lo1;
       sq_hi_model[0][p] = hi1;
     end
+    model_park = records_hold(0, x.line, first, last);
+    if (expect_park >= 0 && int'(model_park) != expect_park)
+      fail($sformatf("record case bytes %h to %h: the model gives park %0d, the case was written for %0d", first, last,
+                     model_park, expect_park));
     drive_records(0);
     sq_sig_age[0+:AGE_W] <= store_age;
     sq_sig[0+:SIG_W] <= sq_sig_model[0];
     sq_sig_valid <= 1;
     step(2);
-    void'(push_load(load_age, `DVL_REQ_LINE, va));
+    void'(push_load(load_age, `DVL_REQ_LINE, va, vend_ofs));
     seen_before = loads_done;
     step(60);
-    if (expect_park && loads_done != seen_before)
-      fail($sformatf("load of line %h went out past an older store whose records hold it", x.line));
-    else if (!expect_park && loads_done == seen_before)
-      fail($sformatf("load of line %h waits on an older store whose records miss it", x.line));
-    else if (expect_park) park_sig_seen++;
+    if (model_park && loads_done != seen_before)
+      fail($sformatf("load of line %h bytes %h to %h went out past an older store whose records hold it", x.line,
+                     first, last));
+    else if (!model_park && loads_done == seen_before)
+      fail($sformatf("load of line %h bytes %h to %h waits on an older store whose records miss it", x.line, first,
+                     last));
+    else if (model_park) park_sig_seen++;
     sq_sig_valid <= 0;
     wait_quiet();
   endtask
+
+  // a page offset on or next to either end of a span, or anywhere in the page
+  function automatic int near_byte(int first, int last);
+    int pick[5] = '{first - 1, first, last, last + 1, $urandom_range(0, 4095)};
+    int b = pick[$urandom_range(0, 4)];
+    return (b < 0) ? 0 : (b > 4095) ? 4095 : b;
+  endfunction
 
   task automatic park_cases();
     u64 vpn = 64'h4567_0;
@@ -1255,14 +1342,14 @@ module tb_tlb #(
       sq_page_valid_model[0][0] = 1;
       sq_page_model[0][0] = x.line >> 6;
       sq_lo_model[0][0] = 0;
-      sq_hi_model[0][0] = 3;
+      sq_hi_model[0][0] = 255;
       for (int p = 1; p < SQ_PAGES; p++) sq_page_valid_model[0][p] = 0;
       drive_records(0);
       sq_sig_age[0+:AGE_W] <= store_age;
       sq_sig[0+:SIG_W] <= sq_sig_model[0];
       sq_sig_valid <= 1;
       step(2);
-      void'(push_load(load_age, `DVL_REQ_LINE, (vpn + 2) << 12));
+      void'(push_load(load_age, `DVL_REQ_LINE, (vpn + 2) << 12, 63));
       seen_before = loads_done;
       step(60);
       if (loads_done != seen_before) fail("load went out past an older store with its signature");
@@ -1270,13 +1357,60 @@ module tb_tlb #(
       sq_sig_valid <= 0;
       wait_quiet();
 
-      // the same signature bit with records around the line's page: a park is expected only
-      // where a record holds the line, or the store is marked many
-      record_case((vpn + 2) << 12, 1, 0, 63, 0, 0, 0, 0, 0);
-      record_case((vpn + 2) << 12, 0, 1, 3, 0, 0, 0, 0, 0);
-      record_case((vpn + 2) << 12, 1, 0, 63, 1, 1, 63, 0, 0);
-      record_case((vpn + 2) << 12, 1, 0, 63, 1, 0, 0, 0, 1);
-      record_case((vpn + 2) << 12, 1, 0, 63, 0, 0, 0, 1, 1);
+      // The same signature bit with records around the load's bytes, 148 to 15f of the page: a park
+      // is expected only where a record shares a byte with them, or the store is marked many.
+      begin
+        u64 va = ((vpn + 2) << 12) | 64'h148;
+        u64 one = ((vpn + 2) << 12) | 64'h150;
+        u64 top = ((vpn + 2) << 12) | 64'hfc0;
+        u64 bottom = (vpn + 2) << 12;
+        record_case(va, 31, 1, 0, 4095, 0, 0, 0, 0, 0);
+        record_case(va, 31, 0, 'h160, 'h7ff, 0, 0, 0, 0, 0);
+        record_case(va, 31, 0, 'h000, 'h147, 0, 0, 0, 0, 0);
+        record_case(va, 31, 1, 0, 4095, 1, 'h160, 'hfff, 0, 0);
+        record_case(va, 31, 1, 0, 4095, 1, 'h100, 'h147, 0, 0);
+        record_case(va, 31, 0, 'h15f, 'h7ff, 0, 0, 0, 0, 1);
+        record_case(va, 31, 0, 'h000, 'h148, 0, 0, 0, 0, 1);
+        record_case(va, 31, 1, 0, 4095, 1, 'h15f, 'h15f, 0, 1);
+        record_case(va, 31, 1, 0, 4095, 1, 'h148, 'h148, 0, 1);
+        record_case(va, 31, 1, 0, 4095, 1, 'h150, 'h151, 0, 1);
+        record_case(va, 31, 0, 'h100, 'h7ff, 0, 0, 0, 0, 1);
+        record_case(va, 31, 1, 0, 4095, 0, 0, 0, 1, 1);
+        // one-byte loads
+        record_case(one, 16, 0, 'h150, 'h150, 0, 0, 0, 0, 1);
+        record_case(one, 16, 0, 'h151, 'hfff, 0, 0, 0, 0, 0);
+        record_case(one, 16, 0, 'h000, 'h14f, 0, 0, 0, 0, 0);
+        record_case(one, 16, 1, 0, 4095, 1, 'h14f, 'h151, 0, 1);
+        // whole lines at either end of the page
+        record_case(top, 63, 0, 'hfff, 'hfff, 0, 0, 0, 0, 1);
+        record_case(top, 63, 0, 'h000, 'hfbf, 0, 0, 0, 0, 0);
+        record_case(bottom, 63, 0, 'h03f, 'h03f, 0, 0, 0, 0, 1);
+        record_case(bottom, 63, 0, 'h040, 'hfff, 0, 0, 0, 0, 0);
+      end
+
+      // random spans against records whose ends fall on or next to the span's first and last byte
+      for (int n = 0; n < 120; n++) begin
+        int first = $urandom_range(0, 4095);
+        u64 va = ((vpn + 2) << 12) | u64'(first);
+        int vend_ofs = rand_vend(va);
+        int last = (first & 'hfc0) + vend_ofs;
+        int lo0 = near_byte(first, last);
+        int hi0 = near_byte(first, last);
+        int lo1 = near_byte(first, last);
+        int hi1 = near_byte(first, last);
+        if (hi0 < lo0) begin
+          int t = lo0;
+          lo0 = hi0;
+          hi0 = t;
+        end
+        if (hi1 < lo1) begin
+          int t = lo1;
+          lo1 = hi1;
+          hi1 = t;
+        end
+        record_case(va, vend_ofs, $urandom_range(0, 3) == 0, lo0, hi0, $urandom_range(0, 1), lo1, hi1,
+                    $urandom_range(0, 7) == 0, -1);
+      end
       sq_many_model[0] = 0;
       drive_records(0);
     end
@@ -1638,8 +1772,12 @@ module tb_tlb #(
     $display("[tb] %0d pass-2 lines took the held page of their op", held_lines);
     $display("[tb] %0d loads parked on a store signature, %0d lines went out past a signature hit outside the records",
              park_sig_seen, range_pass_seen);
+    $display("[tb] %0d of them passed a record that holds their line but none of their bytes, %0d store parks checked",
+             byte_pass_seen, park_checked);
     if (park_sig_seen < 2) fail("a load that should park on a store went out");
     if (range_pass_seen == 0) fail("no load line went out past a signature hit outside the records");
+    if (byte_pass_seen == 0) fail("no load line went out past a record that holds its line but not its bytes");
+    if (park_checked == 0) fail("no park on a store was checked");
     if (held_lines == 0) fail("no pass-2 line took a held page");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
