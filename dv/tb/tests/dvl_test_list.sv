@@ -288,6 +288,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       t.overlap = name == "load_overlap";
       test = t;
     end
+    "line_share": begin
+      dvl_test_line_share t = new();
+      test = t;
+    end
     "scatter_error": begin
       dvl_test_scatter_error t = new();
       test = t;
