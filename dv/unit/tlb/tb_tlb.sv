@@ -1246,9 +1246,10 @@ module tb_tlb #(
   // A load of the bytes from va to vend_ofs in its line, and one older store with the signature bit
   // of the line, record 0 on the line's page or the next one and record 1 (when valid) on the
   // line's page, each with the byte range given as page offsets. The model decides the park, and
-  // a directed case names the outcome it was written for (expect_park below 0 names none).
+  // a directed case names the outcome it was written for (expect_park below 0 names none). A cold
+  // case fences the page first, so the load walks and reaches the store check from the park queue.
   task automatic record_case(u64 va, int vend_ofs, bit other0, int lo0, int hi0, bit valid1, int lo1, int hi1,
-                             bit many, int expect_park);
+                             bit many, int expect_park, bit cold = 0);
     bit [AGE_W-1:0] store_age = new_age();
     bit [AGE_W-1:0] load_age = new_age();
     xlate_t x = ref_translate(va, 0);
@@ -1274,6 +1275,7 @@ module tb_tlb #(
     if (expect_park >= 0 && int'(model_park) != expect_park)
       fail($sformatf("record case bytes %h to %h: the model gives park %0d, the case was written for %0d", first, last,
                      model_park, expect_park));
+    if (cold) sfence(1, va, 0, 0);
     drive_records(0);
     sq_sig_age[0+:AGE_W] <= store_age;
     sq_sig[0+:SIG_W] <= sq_sig_model[0];
@@ -1281,7 +1283,7 @@ module tb_tlb #(
     step(2);
     void'(push_load(load_age, `DVL_REQ_LINE, va, vend_ofs));
     seen_before = loads_done;
-    step(60);
+    step(cold ? 120 : 60);
     if (model_park && loads_done != seen_before)
       fail($sformatf("load of line %h bytes %h to %h went out past an older store whose records hold it", x.line,
                      first, last));
@@ -1386,6 +1388,11 @@ module tb_tlb #(
         record_case(top, 63, 0, 'h000, 'hfbf, 0, 0, 0, 0, 0);
         record_case(bottom, 63, 0, 'h03f, 'h03f, 0, 0, 0, 0, 1);
         record_case(bottom, 63, 0, 'h040, 'hfff, 0, 0, 0, 0, 0);
+        // after a walk, from the park queue
+        record_case(va, 31, 0, 'h15f, 'h7ff, 0, 0, 0, 0, 1, 1);
+        record_case(va, 31, 0, 'h160, 'h7ff, 0, 0, 0, 0, 0, 1);
+        record_case(one, 16, 0, 'h151, 'hfff, 0, 0, 0, 0, 0, 1);
+        record_case(one, 16, 0, 'h14f, 'h150, 0, 0, 0, 0, 1, 1);
       end
 
       // random spans against records whose ends fall on or next to the span's first and last byte
@@ -1409,7 +1416,7 @@ module tb_tlb #(
           hi1 = t;
         end
         record_case(va, vend_ofs, $urandom_range(0, 3) == 0, lo0, hi0, $urandom_range(0, 1), lo1, hi1,
-                    $urandom_range(0, 7) == 0, -1);
+                    $urandom_range(0, 7) == 0, -1, $urandom_range(0, 1));
       end
       sq_many_model[0] = 0;
       drive_records(0);
