@@ -369,7 +369,9 @@ module dvl_opq_checker #(
   endfunction
 
   a_record_update_exact :
-  assert property (update_seen |-> record_update_exact());
+  assert property (update_seen |-> record_update_exact())
+  else $error("pass-1 line of page %h bytes %h to %h left the records of entry %0d other than exact", update_page,
+              update_lo, update_hi, update_entry);
 
   // the load port compares a store's age from the cycle before, so it holds while the store's
   // signature is valid
