@@ -155,11 +155,14 @@ agen and ldal checkers assert that every load slot, store request and
 write-back item names the segment and field of its first flat element
 (``seg`` x (nf + 1) + ``field`` = ``elem``), the ldal checker checks the
 steps of the segment deinterleave against flat positions, and the opq
-checker checks that the pass-1 fault segment holds the faulting element and
-that every live pass-1 line lands in the page records of its store. The TLB
-checker asserts that no LIVE load line leaves T2 while an older store's
-signature and page records both hold it, and that a line parks on a store
-only inside its records.
+checker checks that the pass-1 fault segment holds the faulting element, that
+the bytes of every live pass-1 line land in a page record of its store, and
+that each update widens the record of the line's page to exactly those bytes.
+The TLB checker keeps the byte span of every load line request from its
+acceptance, from ``ldreq_vaddr[5:0]`` to ``ldreq_vend_ofs``, and asserts that
+no LIVE load line leaves T2 while an older store's signature has the line and
+one of its page records meets the span, and that a line parks on a store only
+where both hold.
 
 Store transactions
 ~~~~~~~~~~~~~~~~~~
@@ -524,8 +527,11 @@ reported but do not fail the target.
        both ports, out-of-order walks, SFENCE.VMA of every form during walks,
        a superpage over resident 4 KB entries, permissions, Bare mode,
        attribute regions and split superpages, flush and cancel of parked
-       requests, signature parking inside and outside the page records of
-       the stores, walk-slot waiters released oldest first,
+       requests, signature parking of load byte spans against page records
+       that end on either end of the span or one byte outside it, for
+       one-byte and whole-line spans and after a walk, each park checked
+       against the testbench's own record model, walk-slot waiters released
+       oldest first,
        fills over entries that a lookup hits in the same cycle, and pass-2
        lines of contiguous stores that take the held page of their op after
        it has left the array, with a flush of younger ages held over the
@@ -1423,10 +1429,11 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, prints one
 PASS or FAIL line per proof with its mode and depth, and fails if a proof fails
-or does not finish within its time limit. The twelve proofs took 5 minutes 58
-seconds with ``FORMAL_JOBS=2`` on a shared machine with a load average above
-20, and ``dvl_stb_bytes`` alone took 5 minutes 53 seconds of that beside the
-others, within the 600-second limit of a proof. After ``w_count`` and
+or does not finish within its time limit. Before ``dvl_tlb_order`` was added,
+the twelve proofs took 5 minutes 58 seconds with ``FORMAL_JOBS=2`` on a shared
+machine with a load average above 20, and ``dvl_stb_bytes`` alone took 5
+minutes 53 seconds of that beside the others, within the 600-second limit of a
+proof. After ``w_count`` and
 ``aw_alone`` were added, ``dvl_stb`` took 51 seconds and ``dvl_stb_bytes`` 158
 seconds, each on one job beside one other proof, against 55 and 146 seconds
 alone before. After the next store's pass 2 was overlapped with the last
@@ -1434,9 +1441,12 @@ response of the store before it, ``dvl_stb_bytes`` found no result at depth 12
 within the 600-second limit on a machine at a load average of about 9, so
 ``make formal`` runs it to depth 10 (139 seconds on that machine) and
 ``make formal-deep`` runs the same harness to depth 12 as
-``dvl_stb_bytes_deep``. Each harness instantiates one
-module at small sizes, drives its inputs freely under assumptions that encode
-the neighbours' rules of :doc:`interface` and :doc:`microarchitecture`, and
+``dvl_stb_bytes_deep``. With ``dvl_tlb_order`` the thirteen proofs took 2
+minutes 11 seconds with ``FORMAL_JOBS=4`` on a shared machine with a load
+average of about 12, of which ``dvl_tlb_order`` took 8 seconds. Each harness
+instantiates one module at small sizes, drives its inputs freely under
+assumptions that encode the neighbours' rules of :doc:`interface` and
+:doc:`microarchitecture`, and
 states its properties as immediate assertions, because the Yosys flow takes no
 sequences. The invariants that k-induction needs to close a proof are asserted
 as well, so they are proved too. The engine is ``smtbmc`` with Bitwuzla, except
@@ -1444,6 +1454,22 @@ for ``dvl_tlb_fill`` and ``dvl_tlb_multi``, which ``abc pdr`` proves. PDR finds
 its own invariants, so these two harnesses read only the ports of ``dvl_tlb``
 and of its array instance, the array registers and, to follow each pass-2 line
 from the store port's T2 to ``sp_*``, the emit and result of that T2.
+
+``dvl_tlb_order`` proves store order at the load port of ``dvl_tlb``. Its
+harness keeps the first byte and the end offset of every load request by park
+entry from the request's acceptance, and checks every T2 decision against
+them and the store records on the ports. The signature index is the one the
+port reads with its translation, because the fold of the line is not part of
+this proof (the TLB checker computes the fold itself). The walker assertions
+of ``dvl_tlb_fill`` are left out of this harness, since PDR proves them there.
+The harness assumes that a line request ends at or above its first byte and
+that a store's age holds while its signature is valid, because the port
+compares the age of the cycle before. The ``dvl_opq`` harness assumes that
+the low byte of a pass-1 line is not above its high byte and that both lie in
+one line, whose index is that of its physical line. The simulation twins of
+these assumptions are ``a_ldreq_span`` in the TLB checker and
+``a_sig_age_stable``, ``a_p1_request_ordered`` and ``a_p1_request_one_line``
+in the op queue checker.
 
 The deeper store buffer proofs, named in ``dv/formal/deep.txt``, are left out
 of ``make formal`` because they take longer than its budget. ``make
@@ -1503,6 +1529,10 @@ change to the contiguous assumptions and passed in 37 seconds.
      - proved, abc pdr
    * - ``dvl_tlb_flush``
      - the same as ``dvl_tlb_multi``
+     - proved, k-induction depth 4
+   * - ``dvl_tlb_order``
+     - the same as ``dvl_tlb_fill``, with the store records free and a line
+       request's end offset at or above its first byte
      - proved, k-induction depth 4
    * - ``dvl_stb``
      - ``dvl_stb`` with its row stream, burst path, element path and
@@ -1645,6 +1675,13 @@ kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
      - ``dvl_opq``
      - ordering
      - ``dvl_opq_checker``: ``a_start_after_pass1``
+   * - the bytes of every live pass-1 line land in a page record of its
+       store, or the store is marked many, and the record of the line's page
+       widens to exactly those bytes while the other records stay
+     - ``dvl_opq``
+     - ordering
+     - ``dvl_opq_checker``: ``a_p1_line_recorded``,
+       ``a_record_update_exact``, ``a_records_sound``
    * - a lookup hits a translation only if it was filled after the last
        fence or flush that had to remove it, and after a fence no entry it
        names is valid (by address the 4 KB entries of the page, every
@@ -1694,6 +1731,14 @@ kept in ``dv/checkers/dvl_axi_checker.sv`` and bound to every ``dvl_skid``.
      - ``dvl_tlb_flush``
      - invalidation
      - ``dvl_tlb_checker``: ``a_walk_after_flush``
+   * - a LIVE load line leaves T2 only when no older, valid store has its
+       signature bit and is marked many or has a page record of the line's
+       page that meets the line's bytes, and a line parks only on stores that
+       do
+     - ``dvl_tlb_order``
+     - ordering
+     - ``dvl_tlb_checker``: ``a_live_past_store``, ``a_park_in_records``,
+       ``a_t2_line_offset``
    * - no AW and no W beat is accepted before the oldest store is committed
      - ``dvl_stb``, ``dvl_stb_wide``, ``dvl_stb_elem``
      - ordering
@@ -1916,6 +1961,30 @@ buffer takes a flushed line in the cycle of the flush, so no simulation flushes
 a head entry that ``sp_ready`` holds, and row 28 is caught by the proof alone
 (``store_flush`` on seed 419 and ``unit_tlb`` on seed 1 pass with it applied).
 
+Rows 32 to 39 break the byte compare of the store page records. Rows 32 and
+33 move either end of the overlap test by one byte, row 34 takes a load's
+first byte as the start of its line, row 35 takes its last byte from its
+address instead of its end offset, rows 36 and 37 release every parked request
+with an end offset of 0 or 63, and rows 38 and 39 move a record's low or high
+end to the edge of the line instead of the line's own byte. All eight were run with ``FORMAL_JOBS=2`` on
+a shared machine and are caught, each by the bounded check of depth 16 after
+the k-induction step failed, in under a minute each. Rows 36 and 37 fail
+``t1_span``, the strengthening assertion on the end offset in T1, which the
+released request reaches one cycle before T2 decides on it. Rows 38 and 39
+leave every record sound, so only the exact-update assertion catches them. In
+simulation, ``unit_tlb`` on seed 1 fails with each of rows 32 to 37 applied,
+in both the TLB checker and the testbench's own record model, and
+``us_store`` on seed 32 in the x_small build fails with rows 38 and 39 on
+``a_record_update_exact``.
+
+Rows 9, 11 and 13 were moved to the lines that their statements occupy after
+the end-offset port was added to the load port, rows 24 and 25 to theirs in
+``rtl/dvl_stb_elem.v``, and row 26 to the statement that now shifts by the
+register group size captured with the line (``emul_reg``). All six were run
+again with ``FORMAL_JOBS=3`` on a shared machine and are caught on the
+properties of the table, row 13 by the bounded check in 8 minutes and the
+others within 2 minutes 15 seconds each.
+
 Row 20 removes the outstanding-transaction term of ``st_aw_valid``. Both paths
 present the AW of a transaction only until its handshake, and the next one only
 after the response of the one before, in the cycle in which the term clears.
@@ -2058,6 +2127,38 @@ It matters once a path presents the next AW before the response, and
      - the second entry is dropped while the head is held
      - ``dvl_tlb_multi``
      - ``sp_room``
+   * - 32
+     - a record misses a load whose last byte is the record's lowest byte
+     - ``dvl_tlb_order``
+     - ``live_past_none``
+   * - 33
+     - a record misses a load whose first byte is the record's highest byte
+     - ``dvl_tlb_order``
+     - ``live_past_none``
+   * - 34
+     - a load's first byte is taken as the start of its line
+     - ``dvl_tlb_order``
+     - ``park_on_holder``
+   * - 35
+     - a load's last byte is taken from its address, not its end offset
+     - ``dvl_tlb_order``
+     - ``live_past_none``
+   * - 36
+     - the park queue releases every request with end offset 0
+     - ``dvl_tlb_order``
+     - ``t1_span``
+   * - 37
+     - the park queue releases every request with end offset 63
+     - ``dvl_tlb_order``
+     - ``t1_span``
+   * - 38
+     - a record takes the start of the line as its lowest byte
+     - ``dvl_opq``
+     - ``record_exact``
+   * - 39
+     - a record takes the end of the line as its highest byte
+     - ``dvl_opq``
+     - ``record_exact``
 
 The head proof takes an arrived beat as final, which the sequencer proof shows
 for non-idempotent slots. That proof needs the generator's beat order: a bounded

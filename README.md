@@ -73,7 +73,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets, and memories outside the RAM wrapper |
 | `make test`, `make perf` | the performance tests of `dv/tests/perf.txt` alone, at a fixed 60-cycle memory latency, with their figures in `build/perf/results.txt` |
 | `make mutants` | the deliberate one-line bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test (`MUTANT_UNITS` selects units) |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (ordering, tracker ownership, nothing lost and progress in `dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head` and `dvl_opq`, TLB invalidation by fences, walk discard and multiple hits in `dvl_tlb_array` and `dvl_tlb`, and the store buffer's write order, beat count and bytes of contiguous stores in `dvl_stb`, bounded) at small sizes, one PASS or FAIL line per proof with its mode and depth, about six minutes on two jobs on a busy machine (needs `sby`, `yosys`, `yosys-abc` and `bitwuzla`) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (ordering, tracker ownership, nothing lost and progress in `dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head` and `dvl_opq`, TLB invalidation by fences, walk discard and multiple hits in `dvl_tlb_array` and `dvl_tlb`, store order by byte spans at the TLB load port in `dvl_tlb`, and the store buffer's write order, beat count and bytes of contiguous stores in `dvl_stb`, bounded) at small sizes, one PASS or FAIL line per proof with its mode and depth, about six minutes on two jobs on a busy machine (needs `sby`, `yosys`, `yosys-abc` and `bitwuzla`) |
 | `make formal-deep` | the store buffer proofs of `dv/formal/deep.txt`, too long for CI: `dvl_stb_wide`, `dvl_stb_live` and `dvl_stb_elem` bounded at depths 22, 18 and 22 at a size with one beat a line, the byte proofs `dvl_stb_wide_bytes` (12) and `dvl_stb_elem_bytes` (14), and the cover proofs `dvl_stb_reach`, `dvl_stb_elem_reach` and `dvl_stb_chunk`, one PASS or FAIL line per proof (outside CI) |
 | `make formal-faults` | the one-line faults of `dv/formal/faults.tsv`, each applied to a copy of `rtl/`, whose proofs must fail with a counterexample from reset (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` over the runs of `dv/coverage/runs.txt` in instrumented server, edge, `x_small` and `x_wide` builds, and the test plan's cover points of `dv/coverage/cover_points.txt`, failing below 90% of lines or of branches (report in `build/coverage/report.txt`) |
@@ -111,7 +111,7 @@ The performance rows are measured by `make test`, which fails on a missed target
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
 | line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.9% of lines (3,249 of 3,252), 99.8% of branches (1,641 of 1,645), 147 of 147 cover points, over 105 runs | `make coverage` |
-| formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 12 of 12: 8 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 10 | `make formal` |
+| formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_tlb_order`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 13 of 13: 9 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 10 | `make formal` |
 | store buffer proofs outside CI (two full multi-line transactions with their responses, a burst cut at its page and at 256 beats, the W beat count and a progress bound, and strided, indexed and segment stores) | every proof passes | 7 of 8 before the next store's pass 2 was overlapped with the last response (29 minutes on one job); `dvl_stb_wide_bytes` found no result at depth 13 in 1,800 s and was cut to 12, which has not run to its end, and `dvl_stb_bytes_deep` (depth 12) was added afterwards and has not run | `make formal-deep` |
 | layout of `dvl_trk`, x_small build, ASAP7, with the port budgets of `syn/pnr/budgets.tcl` | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +108.1 ps (WC) and +324.2 ps (BC), hold +88.4 ps (WC) and +16.5 ps (BC); 36,003 cells after synthesis, 76 minutes and 11.6 GB on four threads | `make pnr-unit PNR_UNIT=trk`, timed with the committed budgets by `make pnr-recheck PNR_UNIT=trk` |
 | layout of `dvl_ldal`, the same | the same | routed, 0 violations, setup +235.2 ps and +327.8 ps, hold +85.4 ps and +15.8 ps; 28,865 cells, 45 minutes, 8.9 GB on five threads | `make pnr-unit PNR_UNIT=ldal`, `make pnr-recheck PNR_UNIT=ldal` |
@@ -159,7 +159,7 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 - `store_repage` reaches a pass-2 fault where pass 1 found none only behind an older non-idempotent store, because pass 2 of a store otherwise runs as soon as pass 1 ends, before commit. It needs three store queue entries, so it does not run in the x_small build. No op is long enough for a 256-beat burst, so the 256-beat limit is exercised only at 2 KB boundaries of the 64-bit-port builds.
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and moved the server line-aligned stream from 98.0% to 95.8% of the port through the testbench's random register placement, not a TLB stall (verification document, Performance). Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill, except on the pass-2 lines of a contiguous store that take the held page of their op.
 - `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
-- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order, the TLB's fences, walk discard and multiple hits, and the store buffer. No proof covers agen or ldal, or the TLB's translations, permission checks, park queue and attribute table. The store buffer proofs are bounded. In CI the contiguous byte proof runs to depth 10 only, because depth 12 took over ten minutes after the next store's pass 2 was overlapped with the last response. `make formal-deep` ran on the design before that change and was not rerun after it. The element proofs leave out strided segment stores, masked unit-stride segment stores and repeated indexed addresses, and do not check an element store's completion for the watched byte. Formal fault row 20 (the outstanding-transaction term of `st_aw_valid` removed) is not caught, because both paths already hold the next AW until the previous response. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, so a change to those stages must update its harness. The op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
+- The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order and store page records, the TLB's fences, walk discard and multiple hits, store order at the TLB load port, and the store buffer. No proof covers agen or ldal, or the TLB's translations, permission checks, signature fold and attribute table, and the park queue is proved only to carry each request's bytes and to park on stores that hold them. `dvl_tlb_order` takes the signature index that the load port reads, so only simulation checks the fold of the line. The store buffer proofs are bounded. In CI the contiguous byte proof runs to depth 10 only, because depth 12 took over ten minutes after the next store's pass 2 was overlapped with the last response. `make formal-deep` ran on the design before that change and was not rerun after it. The element proofs leave out strided segment stores, masked unit-stride segment stores and repeated indexed addresses, and do not check an element store's completion for the watched byte. Formal fault row 20 (the outstanding-transaction term of `st_aw_valid` removed) is not caught, because both paths already hold the next AW until the previous response. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, and `dvl_tlb_order` the T1, T2 and park queue registers of the load port, so a change to those stages must update their harness. The op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
 - `.ci/run` took about 20 minutes with eight jobs on an eight-core machine that was also running a layout, against the aim of about half an hour.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
 - Left from a reading of the store buffer: the end beat of a burst is formed by a subtract and an add that cancel, `sth_sq`, `sth_mode` and `sth_eew` reach the store buffer unused, the AW shape of single-element transactions is formed in three places, and `dvl_stb_rows.v` shares its loop variables between combinational and clocked blocks.
