@@ -384,7 +384,12 @@ requested. The first group of the next op waits in the group queue until the
 MISALIGN request is out. Elements are aligned or trap, so no element crosses
 a line. The rules for the store side make each store run rise strictly in
 address, so ``vaddr`` is its lowest byte and ``vend`` its highest. A store
-with descending addresses is therefore sent one element per request.
+with descending addresses is therefore sent one element per request. A load
+run needs only its beats in order, so a later element can lie below the
+first within its beat. The run builder therefore keeps the lowest and the
+highest element offset of the open run. A load line request gives its lowest
+byte in ``ldreq_vaddr`` and the line offset of its highest in
+``ldreq_vend_ofs``, while its slot keeps the offset of the first element.
 
 The trackers read the elements of a non-idempotent load one at a time but
 keep one copy of the data per line offset. A repeated offset therefore
@@ -401,7 +406,9 @@ run from the break up to the second break. A group in which every active
 element lies in its own line is thus taken at one element per cycle. When
 the open run is empty (at the start of an op), the first active element
 starts a run without sending anything, and the first break closes it in the
-same cycle, so consecutive ops leave no gap.
+same cycle, so consecutive ops leave no gap. The lowest and highest offsets
+of the run closed and of the run opened are formed for every position of the
+first break alongside the search, which only selects among them.
 
 Every op ends with exactly one last slot. The last run of the op carries the
 last flag. An op with no active element sends an END slot with ``elem``

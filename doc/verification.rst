@@ -156,10 +156,13 @@ write-back item names the segment and field of its first flat element
 (``seg`` x (nf + 1) + ``field`` = ``elem``), the ldal checker checks the
 steps of the segment deinterleave against flat positions, and the opq
 checker checks that the pass-1 fault segment holds the faulting element and
-that every live pass-1 line lands in the page records of its store. The TLB
-checker asserts that no LIVE load line leaves T2 while an older store's
-signature and page records both hold it, and that a line parks on a store
-only inside its records.
+that every live pass-1 line lands in the page records of its store. The
+agen checker also asserts that the bytes of every load line request, from
+``ldreq_vaddr`` to ``ldreq_vend_ofs``, run exactly from the lowest to the
+highest byte of its map. A masked line of the line walker may also span
+masked-off bytes, but only the op's own. The TLB checker asserts that no
+LIVE load line leaves T2 while an older store's signature and page records
+both hold it, and that a line parks on a store only inside its records.
 
 Store transactions
 ~~~~~~~~~~~~~~~~~~
@@ -2336,7 +2339,7 @@ Liberty function of the cell itself, with no hand-written model.
 ``make pnr-sizes`` counts the generic gates and flops of every module with
 the hierarchy kept, and decides what can be laid out here. The x_small counts
 are 1,046 (``dvl_axi``), 11,961 (``dvl_opq``), 22,536 (``dvl_tlb``), 21,022
-(``dvl_trk``, both RAMs as flops), 19,750 (``dvl_ldal``), 28,294
+(``dvl_trk``, both RAMs as flops), 19,750 (``dvl_ldal``), 28,522
 (``dvl_agen``) and 27,125 (``dvl_stb``).
 
 Results of the runs with the committed constraints, each from ``make

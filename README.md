@@ -135,7 +135,7 @@ Generic gates of each unit with its submodules (`make pnr-sizes`, Yosys generic 
 | unit | x_small | edge | server |
 |---|---|---|---|
 | dvl_opq | 11,961 | 25,790 | 52,905 |
-| dvl_agen | 28,294 | 35,002 | 98,067 |
+| dvl_agen | 28,522 | 35,121 | 99,072 |
 | dvl_tlb | 22,536 | 49,842 | 134,713 |
 | dvl_trk | 21,022 | 83,897 | 327,888 |
 | dvl_ldal | 19,750 | 25,080 | 33,349 |
