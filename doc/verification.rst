@@ -158,11 +158,13 @@ steps of the segment deinterleave against flat positions, and the opq
 checker checks that the pass-1 fault segment holds the faulting element, that
 the bytes of every live pass-1 line land in a page record of its store, and
 that each update widens the record of the line's page to exactly those bytes.
-The TLB checker keeps the byte span of every load line request from its
-acceptance, from ``ldreq_vaddr[5:0]`` to ``ldreq_vend_ofs``, and asserts that
-no LIVE load line leaves T2 while an older store's signature has the line and
-one of its page records meets the span, and that a line parks on a store only
-where both hold.
+The agen checker asserts that the bytes of every load line request, from
+``ldreq_vaddr`` to ``ldreq_vend_ofs``, run exactly from the lowest to the
+highest byte of its map. A masked line of the line walker may also span
+masked-off bytes, but only the op's own. The TLB checker keeps that span from
+the request's acceptance and asserts that no LIVE load line leaves T2 while
+an older store's signature has the line and one of its page records meets the
+span, and that a line parks on a store only where both hold.
 
 Store transactions
 ~~~~~~~~~~~~~~~~~~
@@ -2437,7 +2439,7 @@ Liberty function of the cell itself, with no hand-written model.
 ``make pnr-sizes`` counts the generic gates and flops of every module with
 the hierarchy kept, and decides what can be laid out here. The x_small counts
 are 1,046 (``dvl_axi``), 11,961 (``dvl_opq``), 22,536 (``dvl_tlb``), 21,022
-(``dvl_trk``, both RAMs as flops), 19,750 (``dvl_ldal``), 28,294
+(``dvl_trk``, both RAMs as flops), 19,750 (``dvl_ldal``), 28,522
 (``dvl_agen``) and 27,125 (``dvl_stb``).
 
 Results of the runs with the committed constraints, each from ``make
