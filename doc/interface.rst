@@ -1578,9 +1578,10 @@ resource. Where it says "free", the testbench accepts either order.
      - the load takes no data from that read, but waits for the read to end
        and reads the line again
    * - read and write to one line outstanding together
-     - possible only for a read of a squashed op or of a load that has
-       already taken its bytes of that line. The memory may order them
-       either way with the same outcome
+     - possible only for a read of a squashed op, of a load that has
+       already taken its bytes of that line, or of a load that shares no
+       byte with the write. The memory may order them either way with the
+       same outcome
    * - two reads of one line
      - never outstanding together. A second read is issued after the last
        beat of the first
@@ -1621,15 +1622,16 @@ waits while its virtual byte range overlaps the store's range, which spans
 the lowest to the highest active byte below the store's fault point. Strided
 and indexed loads have no range and skip this check. Every line request of
 every load is also compared with each such store's record of its physical
-lines: for each of the first two 4 KB pages the store touches, the range from
-its lowest to its highest line there, narrowed by a hashed set of all its
-lines. A hit holds that line until the store completes. A store within two
-pages, which every unit-stride, whole-register, mask and unit-stride segment
-store is, therefore holds no load line outside its own line ranges. A strided
-or indexed store can hold a line inside its ranges that it does not write,
-and one that touches three or more pages can hold any line that hits its
-hashed set. Such a hold costs time and does not change the outcome in the
-table.
+bytes: for each of the first two 4 KB pages the store touches, the range from
+its lowest to its highest byte there, narrowed by a hashed set of all its
+lines. A line request whose bytes meet that range on a line of the set is
+held until the store completes. A store within two pages, which every
+unit-stride, whole-register, mask and unit-stride segment store is,
+therefore holds no load line request whose bytes lie outside its range, even
+in a line it writes. A strided or indexed store can hold a request that meets its
+range between the bytes it writes, and one that touches three or more pages
+can hold any line that hits its hashed set. Such a hold costs time and does
+not change the outcome in the table.
 
 Reset
 -----

@@ -107,7 +107,11 @@ Channels
        and are sent in slot order. PREFETCH carries a page address and no
        slot, and tlb may drop it. ``ldreq_dead`` marks a request of an op
        that a flush squashed while the request was still in agen, and tlb
-       fills its slot DEAD. Its age may already belong to a new op
+       fills its slot DEAD. Its age may already belong to a new op. A LINE
+       request's bytes lie between ``ldreq_vaddr``, the lowest, and
+       ``ldreq_vend_ofs``, the line offset of the highest. For an element
+       map these are not always its first and last element, because a load
+       run needs only beats in order
    * - ``ld_fault_*``
      - tlb to agen
      - pulse when a request of op A faults in T2 (not for MISALIGN, which
@@ -756,8 +760,9 @@ and for indexed ops.
      - the physical page of the first live request in record 0, and of the
        first live request on another page in record 1
    * - ``sq_page_lo``, ``sq_page_hi``
-     - per record, the lowest and the highest line index within the page
-       (physical address bits 11 to 6) of the live requests on its page
+     - per record, the page offsets (address bits 11 to 0) of the lowest
+       ``p1_va_lo`` and the highest ``p1_va_hi`` of the live requests on its
+       page. The offsets are the same in the virtual and the physical page
    * - ``sq_many``
      - set by a live request on a page that neither record holds while
        both are in use
@@ -782,20 +787,23 @@ parked until the store completes, when both of these hold:
 * the store's signature has the bit of the line, the line number folded by
   XOR into ``SIG_IDX_W`` bits;
 * the store is marked many, or one of its page records has the line's
-  physical page and a line range that holds the line's index.
+  physical page and a byte range that meets the request's bytes, from
+  ``ldreq_vaddr`` to ``ldreq_vend_ofs``.
 
 A unit-stride, whole-register, mask or unit-stride segment store spans at
 most 2 KB in every build, and therefore at most two 4 KB pages. Its records
-hold exactly its range of lines, so a load line waits on it only when the
-line lies between the store's first and last line. A strided or indexed
-store within two pages is checked by its signature inside its line ranges,
-and one that meets a third page by its signature alone. In Bare mode the
-physical page is the virtual page.
+hold exactly its range of bytes, so a load line waits on it only when its
+bytes meet that range, whether or not they share a line. A strided or indexed store within two pages
+is checked by its signature inside its byte ranges, and one that meets a
+third page by its signature alone. In Bare mode the physical page is the
+virtual page.
 
 The load port compares the PPN it selects for the line with every record in
-parallel with the signature lookup, and the line index with every range
-from registers. Only an AND with the signature bit and an OR over the
-records of a store follow, ahead of the park decision.
+parallel with the signature lookup, and the request's first and last page
+offset with every byte range from registers. Only an AND with the signature
+bit and an OR over the records of a store follow, ahead of the park
+decision. The park queue keeps ``ldreq_vend_ofs`` with the address, so a
+released request is compared again with the same bytes.
 
 The load start gate compares virtual ranges only for unit-stride,
 fault-only-first, whole-register and mask loads (``lq_known``). Their range

@@ -679,6 +679,19 @@ reported but do not fail the target.
        differ from the memory they replace. Each load must complete after
        the store's commit and its last W beat, and the model's check of the
        load's bytes then requires the store's data
+   * - ``line_share``
+     - rounds of a unit-stride (EEW 8 to 64, some masked, some from
+       vstart > 0), whole-register, mask or unit-stride segment store held
+       uncommitted, and a younger unit-stride, strided, indexed or segment
+       load placed against the store's bytes: at the start, the end or the
+       middle of a line, across a 4 KB page boundary, or in the next line,
+       with gaps from none (adjacent bytes) upwards on either side. The
+       commit is presented when the load completes, or 500 cycles after the
+       load is accepted. A load that shares no byte with the store must
+       complete before the commit. In the control rounds the load shares
+       one byte at either end of the store, or more, and must complete
+       after the commit and the store's last W beat, and the model's check
+       then requires the store's data
    * - ``scatter_error``
      - ordered scatters (``vsoxei16.v``) of SEW 16 and LMUL 8 at vl 512, cut
        to VLMAX, with random indices over 64 KB, whose write of an element a
@@ -720,7 +733,7 @@ the unit testbenches, and ``x_small`` (the smallest TLB and a store queue of
 two) also runs ``random_xlate``, ``stale_xlate``, ``sq_recycle``,
 ``ni_bare``, ``noncanonical``, ``scatter_error``, ``ni_error_line``,
 ``reset_ready``, ``load_ahead``, ``load_ahead_4k``, ``load_ahead_mix``,
-``load_overlap`` and ``store_intake``. ``store_repage`` holds three stores at
+``load_overlap``, ``line_share`` and ``store_intake``. ``store_repage`` holds three stores at
 once and fails at the start in a build with fewer store entries, so it
 does not run in ``x_small``. The
 builds with a 64-bit port (``x_small`` and ``x_narrow``, where a block of 256
@@ -800,9 +813,10 @@ shipped builds, each against the reference model.
        vstart > 0
      - ``burst_load`` and ``masked_sparse``
    * - a load that completes ahead of an older uncommitted store whose
-       bytes it does not touch, and one that shares a line with the store
-     - ``load_ahead``, ``load_ahead_4k``, ``load_ahead_mix`` and
-       ``load_overlap``
+       bytes it does not touch, also in a line the store writes, and one
+       that shares a byte with the store
+     - ``load_ahead``, ``load_ahead_4k``, ``load_ahead_mix``,
+       ``load_overlap`` and ``line_share``
 
 ``seg_fault``, ``seg_straddle``, ``whole_mask_fault`` and ``ff_resume`` compare
 every result with the model but do not check that the fault they place is
