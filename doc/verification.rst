@@ -57,7 +57,8 @@ where the leaf PPN lies beyond PA_W. The scoreboard (``dv/tb/ref/dvl_scoreboard.
 
 * every completion against the model (status, cause, vstart, tval, vl), in
   program order per class, and that no squashed op completes;
-* after every load, the whole destination group against the model;
+* in the cycle after every load's completion, the whole destination group
+  against the model;
 * that every active element of a committed load is written once, from its
   own address, and that no byte outside the destination group is written;
 * that every committed store byte reaches the write channel exactly once,

@@ -224,7 +224,11 @@ module dvl_tb_top
   end
 
   // scoreboard calls of the cycle that just ended
-  always @(negedge clk) if (env != null && env.sb != null) env.drain_events(longint'(cycle) - 1);
+  always @(negedge clk)
+    if (env != null && env.sb != null) begin
+      env.drain_events(longint'(cycle) - 1);
+      if (!rst) env.sb.settle(longint'(cycle) - 1);
+    end
 
   // squashed and faulted loads may read until the unit next goes idle
   reg idle_seen;

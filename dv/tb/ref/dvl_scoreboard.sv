@@ -102,6 +102,12 @@ class dvl_scoreboard;
     retire_front();
   endfunction
 
+  // called once a cycle after that cycle's calls, so that a load's group is checked even when the
+  // unit is quiet for longer than the issue logic keeps the group's registers
+  function void settle(longint cycle);
+    clock(cycle);
+  endfunction
+
   protected function dvl_sb_op oldest_live(bit store);
     foreach (ops[n]) if (ops[n].op.store == store && !ops[n].completed) return ops[n];
     return null;
