@@ -698,6 +698,23 @@ reported but do not fail the target.
        so a line that outlived its flush would be taken as a line of the
        copy sent again. The test fails unless the planned traps, flushes,
        error responses and stalls happen
+   * - ``line_crowd``
+     - 1,000 ops of every class, loads and stores about equally, in a few
+       clusters of two to four lines, one at the same offset in each of four
+       pages and two across a page boundary. About two thirds of the ops
+       begin or end on the first or last byte of a recent store, or one or
+       two bytes past it, so that their ranges overlap it by one byte, touch
+       it or miss it by one, and the rest lie anywhere in their cluster.
+       Strides run from -3 to 3 elements, and a quarter of the strided ops
+       take a stride just above or below 4 KB over three or four pages.
+       Indices stay in the clusters, and 40% of the stores are held
+       uncommitted for 20 to 2,500 cycles. For every
+       committed load, the older stores that were not committed when it was
+       accepted and share a line with its active bytes are counted, split by
+       whether they share a byte, in the ``CROWD SUMMARY`` line. The test
+       fails if a load completes no later than the commit of a store that
+       shares a byte with it, and its own list of each load's lines must
+       match the model's
    * - ``cases``
      - the bare-metal programs run on QEMU (see `Reference programs`_), one
        op at a time from the memory and registers QEMU started with; seeds 3
@@ -713,8 +730,8 @@ the unit testbenches, and ``x_small`` (the smallest TLB and a store queue of
 two) also runs ``random_xlate``, ``stale_xlate``, ``sq_recycle``,
 ``ni_bare``, ``noncanonical``, ``scatter_error``, ``ni_error_line``,
 ``reset_ready``, ``load_ahead``, ``load_ahead_4k``, ``load_ahead_mix``,
-``load_overlap`` and ``store_intake``. ``store_repage`` holds three stores at
-once and fails at the start in a build with fewer store entries, so it
+``load_overlap``, ``store_intake`` and ``line_crowd``. ``store_repage``
+holds three stores at once and fails at the start in a build with fewer store entries, so it
 does not run in ``x_small``. The
 builds with a 64-bit port (``x_small`` and ``x_narrow``, where a block of 256
 beats is 2 KB and cuts bursts inside a page) run ``burst_error``, and the

@@ -26,6 +26,7 @@ package dvl_tb_pkg;
   `include "tests/dvl_tests_xlate.sv"
   `include "tests/dvl_tests_store.sv"
   `include "tests/dvl_tests_precise.sv"
+  `include "tests/dvl_tests_crowd.sv"
   `include "tests/dvl_test_list.sv"
 
   // set by the testbench top before the first clock edge

@@ -296,6 +296,10 @@ function automatic dvl_test_base dvl_make_test(string name);
       dvl_test_store_intake t = new();
       test = t;
     end
+    "line_crowd": begin
+      dvl_test_line_crowd t = new();
+      test = t;
+    end
     "perf_triad": begin
       dvl_test_perf_triad t = new();
       test = t;
