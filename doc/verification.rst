@@ -1383,7 +1383,7 @@ valid) and P4 (M2 holds for a free buffer) by directed phases of
 Mutation runs
 -------------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line bugs, drawn once by
+``dv/mutants/mutants.tsv`` holds 33 deliberate one-line bugs, 30 drawn once by
 ``scripts/mutants.py draw`` with ``shuf`` across the seven units, half of
 them in control logic. ``make mutants`` applies each row to a copy of
 ``rtl/`` in the build folder, builds it, and runs the row's test. A failing
@@ -1392,7 +1392,12 @@ error or a wall-clock time-out is not, and such a row is reported as an
 error. Three rows left the table when their lines were rewritten. One more
 row was drawn to replace the first. Rows 32 and 33 replace the other two,
 each with the tool's operators on a line picked at random from the
-rewritten lines of the same unit.
+rewritten lines of the same unit. Rows 38 to 40 were written by hand for
+the byte spans of load line requests: each end of the TLB load port's byte
+compare moved by one byte (killed by ``line_share`` on the server and the
+edge build), and a load run's highest byte taken from its top element
+instead of its highest (killed by ``gather_line`` through the agen
+checker).
 
 Rows marked equivalent are proved equal to the design by eqy on their own
 module with its submodules, at the ``x_small`` sizes (``make mutant-proofs``,
@@ -2470,9 +2475,9 @@ Liberty function of the cell itself, with no hand-written model.
 
 ``make pnr-sizes`` counts the generic gates and flops of every module with
 the hierarchy kept, and decides what can be laid out here. The x_small counts
-are 1,046 (``dvl_axi``), 11,961 (``dvl_opq``), 22,536 (``dvl_tlb``), 21,022
-(``dvl_trk``, both RAMs as flops), 19,750 (``dvl_ldal``), 28,522
-(``dvl_agen``) and 27,125 (``dvl_stb``).
+are 1,045 (``dvl_axi``), 12,210 (``dvl_opq``), 22,794 (``dvl_tlb``), 21,027
+(``dvl_trk``, both RAMs as flops), 19,717 (``dvl_ldal``), 28,521
+(``dvl_agen``) and 27,369 (``dvl_stb``).
 
 Results of the runs with the committed constraints, each from ``make
 pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
