@@ -2367,7 +2367,7 @@ OpenROAD flow for ASAP7, from ``syn/pnr/config.mk`` and
 of its whole top. ``FLOW_HOME`` must name the flow, and a missing tool, file
 or report fails the target.
 
-The whole x_small top synthesizes to 175,121 cells in the flow, and the
+The whole x_small top synthesizes to 175,317 cells in the flow, and the
 machine routes about 30,000 cells in an hour, so the layout is done unit by
 unit at the x_small sizes. ``PNR_UNITS`` lists the units laid out (all
 seven by default), and ``PNR_UNIT`` selects one (``make pnr-unit
@@ -2515,26 +2515,26 @@ pnr-unit`` and timed again by ``make pnr-recheck`` with the committed
      - +325.6, +16.6
      - 6 min, 2.4 GB
    * - ``dvl_opq``
-     - 13,435
-     - 14,529
+     - 13,732
+     - 14,926
      - 0, 0
-     - +61.2, +39.4
-     - +214.0, +17.3
-     - 15 min, 5.2 GB
+     - +38.2, +39.9
+     - +201.7, +19.3
+     - 31 min, 5.1 GB
    * - ``dvl_tlb``
-     - 23,601
-     - 23,752
+     - 23,858
+     - 24,128
      - 0, 0
-     - +105.4, +52.7
-     - +273.6, +17.4
-     - 35 min, 8.3 GB
+     - +195.7, +48.0
+     - +314.2, +21.6
+     - 43 min, 8.4 GB
    * - ``dvl_agen``
-     - 39,789
-     - 38,608
+     - 40,263
+     - 38,884
      - 0, 0
-     - +59.4, +60.5
-     - +157.3, +25.0
-     - 50 min, 11.9 GB
+     - +73.5, +60.6
+     - +158.0, +20.5
+     - 57 min, 12.2 GB
    * - ``dvl_stb``
      - 34,261
      - 33,061
@@ -2549,11 +2549,16 @@ the others on four, with a hold repair margin of 20 ps
 cells after routing are the core cells of the routed design, fill and tap
 cells excluded. ``dvl_trk`` and ``dvl_ldal`` were placed and routed with the
 budgets of the first measurement, which left out the slower inputs of paths
-through a unit, and ``dvl_axi``, ``dvl_opq`` and ``dvl_tlb`` with tables made
-before the last RTL changes of other units. The table gives the timing of
-each routed design with the committed budgets. The own runs of ``dvl_trk``,
-``dvl_ldal``, ``dvl_opq`` and ``dvl_tlb`` had +122.3, +164.2, +50.1 and
-+105.4 ps of setup slack at WC.
+through a unit, and ``dvl_axi`` with a table made before the last RTL changes
+of other units. Their rows give the timing of each routed design with the
+table before the committed one, whose arrivals on every net of ``dvl_trk``,
+``dvl_ldal``, ``dvl_stb`` and ``dvl_axi`` the committed table keeps, so their
+constraints are the same. The own runs of ``dvl_trk`` and ``dvl_ldal`` had
++122.3 and +164.2 ps of setup slack at WC. ``dvl_opq``, ``dvl_tlb`` and
+``dvl_agen`` were laid out again with the committed table after the
+byte-level store records and the byte span of load line requests, which
+``make pnr-budgets`` made from new measurements of those three units with
+``PNR_BUDGET_KEEP`` naming the other four.
 
 Earlier runs shaped the budgets and the RTL. The first run of ``dvl_axi``
 gave its registered output ``st_b_valid`` an arrival of 127 ps and missed
@@ -2573,23 +2578,26 @@ depend on registers and the op's fields alone. With the regenerated budgets
 the first ``dvl_stb`` run gave ``sth_nf`` to the assembler 1,920 ps, against
 about 2,000 ps after placement, and the element path now registers the
 store's field count and EMUL with each line it takes (1,534 ps before
-placement before the change, 749 ps after it). ``make pnr-budgets`` now
-finds no path through a unit given less than its delay and 150 ps.
+placement before the change, 749 ps after it). The table before the committed
+one gave every path through a unit at least its delay and 150 ps. The
+committed table gives one path less: ``agen_ld_ready`` to ``ld_start``
+through ``dvl_opq`` needs 218 ps and gets 339 ps, because ``ld_start`` also
+reaches ``dvl_ldal`` and keeps the arrival that unit was laid out with. The
+routed ``dvl_opq`` meets it.
 
-The flow synthesized the x_small top of the current RTL to 175,121 cells,
-25,695 of them flops (``DFFHQx4_ASAP7_75t_R``, the only flop cell used), in
-8 minutes with a peak of 1.5 GB (``make pnr-netlist``), and the flattened
-netlist has 359,467 gates and flops (181,244 AND, 100,381 OR, 52,147 NOT). ``make
+The flow synthesized the x_small top of the current RTL to 175,317 cells,
+25,827 of them flops (``DFFHQx4_ASAP7_75t_R``, the only flop cell used), in
+11 minutes with a peak of 1.5 GB (``make pnr-netlist``), and the flattened
+netlist has 358,824 gates and flops (181,129 AND, 100,937 OR, 50,931 NOT). ``make
 pnr-gate-reset`` passes, with 342 data output bits still unknown 32 cycles
 after reset. ``make pnr-gate-test`` passes ``us_store`` on seed 32 with
 ``+OPS=40``, 40 ops in 992 cycles with a clean scoreboard and address check,
-and the whole target took under 4 minutes. An earlier netlist, in which the
+and the whole target took about 4 minutes. An earlier netlist, in which the
 store buffer's path select (``op_elem_reg``) had no reset, failed ``make
 pnr-gate-reset``: ``idle`` and ``m_lrdd_valid`` stayed unknown after reset
 through the select's multiplexers. The select is now reset. The table below
 and the runs after it are from the earlier netlist of 287,797 cells, before
 the store path revision.
-287,797 cells, before the store path revision.
 
 .. list-table::
    :header-rows: 1

@@ -1,6 +1,6 @@
 # Degu-VLSU
 
-Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, written in Verilog-2005. It takes RVV 1.0 memory micro-ops from the issue logic, reads mask and store data from the lane register files, translates Sv39 and Sv48 addresses with its own TLB and a shared page-table walker, and keeps many cache-line reads in flight on one AXI4 master port. Loads run speculatively ahead of older stores they do not overlap (for strided and indexed stores, as far as line ranges and a hashed set of their lines tell), stores drain in program order after commit, and faults are precise. The server build serves an eight-lane vector unit with a 512-bit port, and the edge build a two-lane unit with a 128-bit port. The interface is specified in `doc/interface.rst`.
+Degu-VLSU is the vector load-store unit of an out-of-order RV64 vector unit, written in Verilog-2005. It takes RVV 1.0 memory micro-ops from the issue logic, reads mask and store data from the lane register files, translates Sv39 and Sv48 addresses with its own TLB and a shared page-table walker, and keeps many cache-line reads in flight on one AXI4 master port. Loads run speculatively ahead of older stores they do not overlap, also within a line the store writes (for strided and indexed stores, as far as byte ranges and a hashed set of their lines tell), stores drain in program order after commit, and faults are precise. The server build serves an eight-lane vector unit with a 512-bit port, and the edge build a two-lane unit with a 128-bit port. The interface is specified in `doc/interface.rst`.
 
 ## Block diagram
 
@@ -40,7 +40,7 @@ Built and tested (`make test`):
 - Strided loads and stores with any signed stride, including zero and negative, and indexed loads and stores, ordered and unordered, with index EEW 8 to 64. NADDR element addresses a cycle from adders, index rows read on lane port A, and consecutive elements in one line coalesced into one line request of up to eight elements
 - Segment loads and stores, unit-stride, strided and indexed, with two to eight fields, masked per segment, with vstart and trimmed vl counted in segments. A load segment writes nothing until all its lines have arrived, and a store segment that straddles a line inside its page is written as one two-line transaction
 - Line trackers with replay lists: a request to a line already in flight joins its read. Reads in flight become no-merge at a flush or a fault cancellation, and a store write response makes no-merge only the trackers of the lines it wrote
-- Speculative loads, held only by older stores whose virtual range they overlap or whose recorded physical lines they meet (a line range on each of the store's first two pages, narrowed by a hashed set of its lines); stores held until commit and drained in program order, contiguous stores as bursts of up to a page and other stores as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
+- Speculative loads, held only by older stores whose virtual range they overlap or whose recorded physical bytes they meet (a byte range on each of the store's first two pages, narrowed by a hashed set of its lines), so a load of bytes that a store's line holds but the store does not write runs ahead of it; stores held until commit and drained in program order, contiguous stores as bursts of up to a page and other stores as byte-enabled lines, with repeated and overlapping addresses of an indexed store written in element order
 - Flush by age at every stage, with squashed requests drained as dead fills
 - Sv39 and Sv48 translation with a sectored 4 KB array, a superpage array, concurrent walks joined by page, walk responses in any order, next-page prefetch, one translation per 4 KB page for the pass-2 lines of a contiguous store, permission, canonical and PA_W checks, Bare and M mode
 - SFENCE.VMA by address, ASID, both and global, with invalidate-during-refill, and a whole-TLB flush on a multiple hit
@@ -80,7 +80,7 @@ The full parameter sets and the legality rules are in `doc/interface.rst`.
 | `make model` | the Murphi protocol models under rumur (outside CI; needs the Debian package `rumur`) |
 | `make synth` | synthesis of the server build for ASAP7 and timing at 400 MHz at the slow corner, 20 to 60 minutes (outside CI) |
 | `make pnr` | layout of the x_small build unit by unit with the OpenROAD flow for ASAP7 at 400 MHz, routed timing at the slow and fast corners, and gate-level runs of the synthesized top (outside CI; needs `FLOW_HOME`, Icarus Verilog and several hours) |
-| `make pnr-budgets`, `make pnr-recheck` | the port budgets of the unit layouts from the flow's synthesized units, written to `syn/pnr/budgets.tcl`, and a routed unit timed again with the committed constraints and budgets (outside CI; needs `FLOW_HOME`) |
+| `make pnr-budgets`, `make pnr-recheck` | the port budgets of the unit layouts from the flow's synthesized units, written to `syn/pnr/budgets.tcl`, where every net of the units in `PNR_BUDGET_KEEP` keeps its committed arrival, and a routed unit timed again with the committed constraints and budgets (outside CI; needs `FLOW_HOME`) |
 | `make cases` | rebuilds the bare-metal reference programs and reruns them on QEMU to rewrite their expectation files (outside CI; needs `gcc-riscv64-unknown-elf` and `qemu-system-misc`) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test`, the mutant rows of the units named in the Makefile's `MUTANT_UNITS`, `make formal` and `make coverage`.
@@ -105,43 +105,43 @@ The performance rows are measured by `make test`, which fails on a missed target
 | the same, edge | none | 0.239 elements per cycle | `make test`, `make perf` |
 | unit-stride store drain, LMUL=8, server | none | 12.65 bytes per cycle, 19.8% of the port | `make test`, `make perf` |
 | the same, edge | none | 3.16 bytes per cycle, 19.8% of the port | `make test`, `make perf` |
-| triad, two LMUL=8 unit-stride loads and one LMUL=8 unit-stride store an iteration, server | none | 37.6 bytes per cycle, 81.6 cycles an iteration, at the fixed placement; 37.5 to 37.6 at six random 64 KB-aligned placements in a 1 GB page | `make test`, `make perf` |
+| triad, two LMUL=8 unit-stride loads and one LMUL=8 unit-stride store an iteration, server | none | 37.6 bytes per cycle, 81.6 cycles an iteration, at the fixed placement; 37.2 to 37.6 at six random 64 KB-aligned placements in a 1 GB page | `make test`, `make perf` |
 | the same, edge | none | 9.41 bytes per cycle, 81.6 cycles an iteration, at the fixed placement; 9.38 to 9.41 at six random placements | `make test`, `make perf` |
 | 2,000 random contiguous ops per seed with flushes, fences and backpressure, both builds | clean scoreboard | clean | `make test` |
 | 2,000 random ops of every class per seed with faults, AXI errors, flushes, fences and attribute table writes (`random_mix`, `random_faults`, `random_dense`), both builds | clean scoreboard and address checks | clean on every seed in `make test` (server 21 and 53, edge 22, 54 and 1000), and outside CI on server seeds 1000 and 1001 of `random_faults` and `random_mix`; 300-op runs clean in the four CI extremes | `make test` |
 | random ops over Sv39 and Sv48 tables with superpages, walker access faults, ASID and mode switches and pages moved with ops in flight (`random_xlate`) | clean scoreboard and address checks | clean on server 311 (1,000 ops), edge 312 and 313 (2,000 ops) and x_small 314 (300 ops) | `make test` |
-| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.9% of lines (3,249 of 3,252), 99.8% of branches (1,641 of 1,645), 147 of 147 cover points, over 105 runs | `make coverage` |
+| line and branch coverage of `rtl/`, one exclusion | at least 90% of lines and of branches, every cover point of the test plan | 99.9% of lines (3,282 of 3,285), 99.9% of branches (1,663 of 1,665), 147 of 147 cover points, over 105 runs | `make coverage` |
 | formal proofs at small sizes (`dvl_skid`, `dvl_axi`, `dvl_trk_match`, `dvl_trk_ni`, `dvl_trk_head`, `dvl_opq`, `dvl_tlb_array`, `dvl_tlb_fill`, `dvl_tlb_multi`, `dvl_tlb_flush`, `dvl_tlb_order`, `dvl_stb`, `dvl_stb_bytes`) | every proof passes | 13 of 13: 9 proved by k-induction, 2 by abc pdr, and the two store buffer proofs bounded at depths 14 and 10 | `make formal` |
 | store buffer proofs outside CI (two full multi-line transactions with their responses, a burst cut at its page and at 256 beats, the W beat count and a progress bound, and strided, indexed and segment stores) | every proof passes | 7 of 8 before the next store's pass 2 was overlapped with the last response (29 minutes on one job); `dvl_stb_wide_bytes` found no result at depth 13 in 1,800 s and was cut to 12, which has not run to its end, and `dvl_stb_bytes_deep` (depth 12) was added afterwards and has not run | `make formal-deep` |
 | layout of `dvl_trk`, x_small build, ASAP7, with the port budgets of `syn/pnr/budgets.tcl` | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 400 MHz | routed, 0 violations, setup +108.1 ps (WC) and +324.2 ps (BC), hold +88.4 ps (WC) and +16.5 ps (BC); 36,003 cells after synthesis, 76 minutes and 11.6 GB on four threads | `make pnr-unit PNR_UNIT=trk`, timed with the committed budgets by `make pnr-recheck PNR_UNIT=trk` |
 | layout of `dvl_ldal`, the same | the same | routed, 0 violations, setup +235.2 ps and +327.8 ps, hold +85.4 ps and +15.8 ps; 28,865 cells, 45 minutes, 8.9 GB on five threads | `make pnr-unit PNR_UNIT=ldal`, `make pnr-recheck PNR_UNIT=ldal` |
 | layout of `dvl_axi`, the same | the same | routed, 0 violations, setup +249.0 ps and +325.6 ps, hold +87.0 ps and +16.6 ps; 2,417 cells, 6 minutes, 2.4 GB | `make pnr-unit PNR_UNIT=axi`, `make pnr-recheck PNR_UNIT=axi` |
-| layout of `dvl_opq`, the same | the same | routed, 0 violations, setup +61.2 ps and +214.0 ps, hold +39.4 ps and +17.3 ps; 13,435 cells, 15 minutes, 5.2 GB on four threads | `make pnr-unit PNR_UNIT=opq`, `make pnr-recheck PNR_UNIT=opq` |
-| layout of `dvl_tlb`, the same | the same | routed, 0 violations, setup +105.4 ps and +273.6 ps, hold +52.7 ps and +17.4 ps; 23,601 cells, 35 minutes, 8.3 GB on four threads | `make pnr-unit PNR_UNIT=tlb`, `make pnr-recheck PNR_UNIT=tlb` |
-| layout of `dvl_agen`, the same | the same | routed, 0 violations, setup +59.4 ps and +157.3 ps, hold +60.5 ps and +25.0 ps; 39,789 cells, 50 minutes, 11.9 GB on four threads | `make pnr-unit PNR_UNIT=agen` |
+| layout of `dvl_opq`, the same | the same | routed, 0 violations, setup +38.2 ps and +201.7 ps, hold +39.9 ps and +19.3 ps; 13,732 cells, 31 minutes, 5.1 GB on four threads | `make pnr-unit PNR_UNIT=opq` |
+| layout of `dvl_tlb`, the same | the same | routed, 0 violations, setup +195.7 ps and +314.2 ps, hold +48.0 ps and +21.6 ps; 23,858 cells, 43 minutes, 8.4 GB on four threads | `make pnr-unit PNR_UNIT=tlb` |
+| layout of `dvl_agen`, the same | the same | routed, 0 violations, setup +73.5 ps and +158.0 ps, hold +60.6 ps and +20.5 ps; 40,263 cells, 57 minutes, 12.2 GB on four threads | `make pnr-unit PNR_UNIT=agen` |
 | layout of `dvl_stb`, the same | the same | routed, 0 violations, setup +58.8 ps and +292.4 ps, hold +88.1 ps and +23.2 ps; 34,261 cells, 50 minutes, 10.6 GB on four threads | `make pnr-unit PNR_UNIT=stb` |
-| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (175,121 cells) | `make pnr-gate-reset` |
-| one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (992 cycles), on the same netlist flattened into its Liberty gate functions (the whole target in under 4 minutes) | `make pnr-gate-test` |
-| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +17.7 ps (442,792 cells, 60,515 um2 without the two RAMs); paths from `rst` +161.9 ps setup and +130.1 ps hold | `make synth` |
+| synthesized x_small top from unknown flop states, Icarus | every control output known after reset | known from the end of reset on (175,317 cells) | `make pnr-gate-reset` |
+| one top-level test (`us_store`) on the synthesized x_small top, Verilator | passes | passes on seed 32 with `+OPS=40` (992 cycles), on the same netlist flattened into its Liberty gate functions (the whole target in about 4 minutes) | `make pnr-gate-test` |
+| clock, full server build, ASAP7 slow corner, before placement | 400 MHz (2,500 ps) | worst setup slack +190.4 ps (446,065 cells, 60,955 um2 without the two RAMs); paths from `rst` +835.3 ps setup and +126.8 ps hold | `make synth` |
 
 Rates are counted between the first and the last R beat of a stream of at least 64 ops, both included (for stores, between the first and the last W beat). Load bandwidth is R beats per cycle, and a gather rate is the active elements of the stream per cycle.
 
-`make synth` of the server build has its worst setup path from the input `s_flush_age` to the line walker's address register (`u_agen.u_ld.s1_addr_reg`, +17.7 ps): the flush compare decides whether the walker steps to the next line, and abc folds that step into the 58-bit line increment, which it builds as a chain of AND gates. Every input, `rst` included, has 500 ps of maximum and 50 ps of minimum input delay and is driven by `BUFx2_ASAP7_75t_R`, every output has 500 ps of output delay and a 3.898 fF load, the values abc is given, and the constraints carry no timing exception. The fanout of `rst` is timed through the buffer tree that abc builds (two loads at the port), without wire capacitance like every other net before placement. Its worst setup path ends at the same address register (+161.9 ps), and its paths to `s_apb_pready`, `s_uop_ready` and `s_sfence_ready` have +1,157.9, +1,268.1 and +1,400.2 ps. `make elab` finds no memory outside `dvl_ram_1r1w`.
+`make synth` of the server build has its worst setup path inside the store buffer's element path, from the count of elements left in a line (`u_stb.u_elem.dr_left_reg`) to the assembler's field queue (`u_stb.u_elem.u_asm.q_field_reg`, +190.4 ps). Every input, `rst` included, has 500 ps of maximum and 50 ps of minimum input delay and is driven by `BUFx2_ASAP7_75t_R`, every output has 500 ps of output delay and a 3.898 fF load, the values abc is given, and the constraints carry no timing exception. The fanout of `rst` is timed through the buffer tree that abc builds (two loads at the port), without wire capacitance like every other net before placement. Its worst setup path ends at the load line walker's address register (`u_agen.u_ld.s1_addr_reg`, +835.3 ps), its worst hold path at the tracker payload RAM (+126.8 ps), and its paths to `s_apb_pready`, `s_uop_ready` and `s_sfence_ready` have +1,164.4, +1,390.8 and +1,399.9 ps. `make elab` finds no memory outside `dvl_ram_1r1w`.
 
-The whole x_small build synthesizes to 175,121 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. Every net between two units has one arrival time (`syn/pnr/budgets.tcl`), which is the receiving unit's input delay, while the driving unit gets the rest of the cycle as its output delay, so the two budgets of a path between units add up to 2,500 ps. A receiver assumes that its inputs hold for 50 ps after the clock, and a minimum output delay of -50 ps holds every driver to that. Port delays are taken from the clock arrival at one register of the unit, which the timer propagates at each corner, and the constraints carry no timing exception. `make pnr-budgets` writes the table from the units as the flow synthesizes them: the worst delay from a register to each net, through the combinational paths of other units, and from each net to a register, with the time left shared between the two sides. Hold is repaired with a 20 ps margin in every unit. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
+The whole x_small build synthesizes to 175,317 cells in the OpenROAD flow (`make pnr-netlist`), beyond what routes on the build machine, so `make pnr` lays it out unit by unit at the x_small sizes (`rtl/dvl_x_small.f`), all units from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`. Every net between two units has one arrival time (`syn/pnr/budgets.tcl`), which is the receiving unit's input delay, while the driving unit gets the rest of the cycle as its output delay, so the two budgets of a path between units add up to 2,500 ps. A receiver assumes that its inputs hold for 50 ps after the clock, and a minimum output delay of -50 ps holds every driver to that. Port delays are taken from the clock arrival at one register of the unit, which the timer propagates at each corner, and the constraints carry no timing exception. `make pnr-budgets` writes the table from the units as the flow synthesizes them: the worst delay from a register to each net, through the combinational paths of other units, and from each net to a register, with the time left shared between the two sides. Hold is repaired with a 20 ps margin in every unit. `doc/verification.rst` gives the settings, the checks and the sizes of the units.
 
 Generic gates of each unit with its submodules (`make pnr-sizes`, Yosys generic gates with the hierarchy kept). The area budget is 30,000 for every unit of the x_small build and 60,000 for the server build's store buffer. Both RAMs of `dvl_trk` are counted as flops.
 
 | unit | x_small | edge | server |
 |---|---|---|---|
-| dvl_opq | 11,961 | 25,790 | 52,905 |
-| dvl_agen | 28,522 | 35,121 | 99,072 |
-| dvl_tlb | 22,536 | 49,842 | 134,713 |
-| dvl_trk | 21,022 | 83,897 | 327,888 |
-| dvl_ldal | 19,750 | 25,080 | 33,349 |
-| dvl_stb | 27,125 | 28,531 | 47,253 |
-| dvl_axi | 1,046 | 1,521 | 3,989 |
-| whole top | 131,733 | 249,662 | 698,163 |
+| dvl_opq | 12,210 | 26,293 | 53,961 |
+| dvl_agen | 28,521 | 35,120 | 99,071 |
+| dvl_tlb | 22,794 | 50,580 | 135,946 |
+| dvl_trk | 21,027 | 83,795 | 327,955 |
+| dvl_ldal | 19,717 | 25,079 | 33,362 |
+| dvl_stb | 27,369 | 28,454 | 47,314 |
+| dvl_axi | 1,045 | 1,520 | 3,988 |
+| whole top | 132,689 | 250,847 | 701,603 |
 
 A gather reads a whole line for each element that finds no read of its line in flight, so the port bounds the all-hit rate at one element per cycle in the server build and one per four cycles in the edge build. Stores are written one transaction at a time. A contiguous store goes out as one burst per page (per 2 KB with a 64-bit port), so an LMUL=8 unit-stride store of the server build is one 16-beat burst and one write round trip, while element stores still take a round trip per line. Pass 2 of the next store runs while the oldest store waits for its last response, once the oldest is committed, so the next AW follows the response by seven cycles.
 
@@ -149,10 +149,11 @@ A gather reads a whole line for each element that finds no read of its line in f
 
 No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/known_issues.txt` at present.
 
-- Layout with the port budgets of `syn/pnr/budgets.tcl`: every unit of the x_small build is routed and meets setup and hold at both corners, and `make pnr-budgets` finds no path through a unit that gets less than its synthesized delay and 150 ps for its buffers. The budgets fit only after three RTL changes: the TLB store port keeps two pass-2 lines in front of the store buffer, so the store buffer's intake ready (`sp_ready`) no longer reaches the store port's ready (`streq_ready`) and the store generator; the generators take an op only while their first stage is free or surely moves on, so `agen_ld_ready` no longer depends on the TLB's load ready; and the store element path registers the store's field count and EMUL with each line, off the op queue's head select. Before them, `dvl_opq` missed by 31.3 ps on `agen_ld_ready` to `ld_start`, `dvl_tlb` by 10.4 ps at `sp_age` and `dvl_stb` by 127.7 ps on `s_flush_age` to `sp_ready`. `dvl_trk`, `dvl_ldal`, `dvl_axi`, `dvl_opq` and `dvl_tlb` were routed with earlier tables that differ from the committed one on nets of other units, and `make pnr-recheck` times each routed design with the committed table (the figures above). The layouts run one at a time and took 6 to 76 minutes each. The fast corner's hold slack is below the 20 ps repair margin in five units (+15.8 to +17.4 ps), because the flow repairs hold at the slow corner.
+- Layout with the port budgets of `syn/pnr/budgets.tcl`: every unit of the x_small build is routed and meets setup and hold at both corners. `dvl_opq`, `dvl_tlb` and `dvl_agen` were laid out again after the byte-level store records and the load request's byte span, with a table from `make pnr-budgets` in which every net of `dvl_trk`, `dvl_ldal`, `dvl_stb` and `dvl_axi` keeps the arrival of the table those four were signed off with (`PNR_BUDGET_KEEP`). Their constraints are therefore unchanged, and so are their layouts and figures. In the new table one path through a unit gets less than its synthesized delay and 150 ps for its buffers: `agen_ld_ready` to `ld_start` through `dvl_opq` needs 218 ps and is given 339 ps, because `ld_start` also reaches `dvl_ldal` and keeps its arrival. The routed `dvl_opq` meets it. The budgets fit only after three RTL changes: the TLB store port keeps two pass-2 lines in front of the store buffer, so the store buffer's intake ready (`sp_ready`) no longer reaches the store port's ready (`streq_ready`) and the store generator; the generators take an op only while their first stage is free or surely moves on, so `agen_ld_ready` no longer depends on the TLB's load ready; and the store element path registers the store's field count and EMUL with each line, off the op queue's head select. Before them, `dvl_opq` missed by 31.3 ps on `agen_ld_ready` to `ld_start`, `dvl_tlb` by 10.4 ps at `sp_age` and `dvl_stb` by 127.7 ps on `s_flush_age` to `sp_ready`. `dvl_trk`, `dvl_ldal` and `dvl_axi` were routed with still earlier tables, and `make pnr-recheck` timed each routed design with the table whose arrivals on their nets the committed one keeps (the figures above). The layouts run one at a time and took 6 to 76 minutes each. The fast corner's hold slack is below the 20 ps repair margin in four units (+15.8 to +19.3 ps), because the flow repairs hold at the slow corner.
 - A store AXI error is precise to the transaction, not to the element, which falls short of requirement 3 (elements above the failing one are not written). One BRESP answers a whole burst, so the reported vstart is the first active element of the failing transaction, that transaction may have changed memory, and no later one is issued. The largest transaction is the op's bytes in one 4 KB page and 256 beats for unit-stride, whole-register and mask stores (1 KB in the server build, 256 bytes in the edge build), one line (two for a segment that straddles a line) for strided, indexed and segment stores, and one element for non-idempotent stores, which alone meet the requirement. Transactions one element long would cost every store a write round trip per element.
-- A strided or indexed store can hold a younger load line that lies inside its line range on one of its first two pages and hits its hashed line set without sharing a byte with it, and a store over three or more pages can hold any line that hits the hashed set. No top-level run has a Bare-mode load held by an older store, so the three lines of that branch in `dvl_tlb_ld.v` are the only ones `make coverage` misses in the unit, and the unit TLB testbench alone checks that branch.
-- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. Its worst path, from `s_flush_age` into the line walker's address register through a 58-bit increment that abc builds as a ripple of AND gates, has only +17.7 ps, and the same synthesis without the store element path's registered field count had +116.5 ps on the same register, so the figure moves by about 100 ps between runs of the same logic. The field and segment step of eight elements (`step_fields`) is still a serial chain. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
+- A strided or indexed store can hold a younger load line request that meets its byte range on one of its first two pages between the bytes it writes and hits its hashed line set, and a store over three or more pages can hold any line that hits the hashed set. No top-level run has a Bare-mode load held by an older store, so the three lines of that branch in `dvl_tlb_ld.v` are the only ones `make coverage` misses in the unit, and the unit TLB testbench alone checks that branch.
+- A store's write response makes no-merge every tracker in flight on the lines it wrote, at line granularity, so a younger load of other bytes of such a line, which could take its bytes from that read, waits for the read to end and reads the line again. This costs time after the store's commit and does not hold any load before it.
+- The server clock figure is before placement, with ideal clocks, RAM timing taken from the platform's register-file macros and 500 ps of each cycle given to the ports. The figure moves between runs of nearly the same logic, because abc maps each synthesis afresh: the same flow gave +17.7 ps on the design before the byte-level store records, with its worst path from `s_flush_age` into the load line walker's address register through a 58-bit increment built as a ripple of AND gates, and +116.5 ps one change before that. The line increment is still a ripple. The field and segment step of eight elements (`step_fields`) is still a serial chain. The top-level test on the synthesized netlist runs with a stimulus of its own, because the testbench's models share one random generator and Verilator orders their clocked blocks differently for the RTL and the netlist, so it is not compared with the RTL run cycle by cycle.
 - Stores are drained one write transaction at a time (the specification's Ordering section), so a large scatter or a segment store of many lines takes one write round trip per transaction. The 2,000-op server runs `random_mix` 21 and `random_faults` 53 take 331,997 and 414,481 cycles.
 - Back-to-back LMUL=8 unit-stride stores of the server build take 82 cycles a store, 12.65 bytes a cycle. Seven cycles remain from a store's last B to the next store's first W beat: the AXI block's B and W registers, the op queue's completion register, the store buffer's line register, its row request register, the lanes and the row buffer slot (verification document, Performance). The store buffer holds one store, so it cannot take the next store's lines before that store is the oldest. Such lines wait in the two entries of the TLB store port's output and then hold the store port and the store generator for up to a write round trip, so pass 1 of a store dispatched in that window, and loads younger than it, start later.
 - Small remainders of NF arithmetic stay: the generators and the op queue scale vstart and evl by NF with a shift-and-add once per op, and the line walker and the segment deinterleave split a step count below 128 by NF with a compare-and-subtract chain (`split_fields`). No unit divides or multiplies by NF per element or per byte.
