@@ -144,15 +144,43 @@ class dvl_test_seg_overlap extends dvl_test_window_base;
   endfunction
 endclass
 
-// a store held uncommitted for 700 cycles and a load accepted in the next cycle, drained round by round.
-// A load at least a page clear of the store must complete before the store's commit. In the overlap
-// form the load shares one line with the store and must complete only after the commit and the
-// store's last W beat
-class dvl_test_load_ahead extends dvl_test_corner_base;
+// rounds of a store held uncommitted and a younger load, each round in its own slot of one 1 GB page
+// or on 4 KB frames handed out once each
+class dvl_test_held_base extends dvl_test_corner_base;
   localparam u64_t GIGA_VA = 64'h0000_0010_4000_0000;
   localparam u64_t GIGA_PA = 64'h0000_0000_4000_0000;
   localparam u64_t FRAME_PA = 64'h0000_0000_0400_0000;
   localparam int FRAMES = 8192;
+
+  bit frame_used[int];
+
+  function u64_t new_frame(dvl_env env);
+    int slot;
+    do slot = env.rng.range(0, FRAMES - 1); while (frame_used.exists(slot));
+    frame_used[slot] = 1;
+    return FRAME_PA + (u64_t'(slot) << 12);
+  endfunction
+
+  function longint completion_cycle(dvl_env env, dvl_uop op);
+    foreach (env.cpl_ops[n]) if (env.cpl_ops[n] == op) return env.cpl_cycles[n];
+    return -1;
+  endfunction
+
+  // paging with the 1 GB page mapped and no backpressure, and the bytes of the page for each round
+  function int start_held(dvl_env env, int rounds);
+    start_paging(env, 4'd8, 64'h0010_0000);
+    no_backpressure(env);
+    dvl_walk_ctl::current = null;
+    pt.map(GIGA_VA, GIGA_PA, 2, FLAGS_RW);
+    return ((1 << 30) / rounds) & ~((1 << 16) - 1);
+  endfunction
+endclass
+
+// a store held uncommitted for 700 cycles and a load accepted in the next cycle, drained round by round.
+// A load at least a page clear of the store must complete before the store's commit. In the overlap
+// form the load shares one line with the store and must complete only after the commit and the
+// store's last W beat
+class dvl_test_load_ahead extends dvl_test_held_base;
   localparam int HOLD = 700;
   localparam int GAP = 4096;
 
@@ -161,7 +189,6 @@ class dvl_test_load_ahead extends dvl_test_corner_base;
   bit overlap;
   int rounds;
 
-  bit frame_used[int];
   bit round_on_pages[$];
 
   // state of the round in flight, and the tally
@@ -170,13 +197,6 @@ class dvl_test_load_ahead extends dvl_test_corner_base;
   int passed;
   int checked;
   longint widest_gap;
-
-  function u64_t new_frame(dvl_env env);
-    int slot;
-    do slot = env.rng.range(0, FRAMES - 1); while (frame_used.exists(slot));
-    frame_used[slot] = 1;
-    return FRAME_PA + (u64_t'(slot) << 12);
-  endfunction
 
   // 1, 2 and 16 lines in turn when mixed, cut to an lmul = 8 group
   function int op_lines(dvl_env env, int pick);
@@ -249,11 +269,7 @@ class dvl_test_load_ahead extends dvl_test_corner_base;
     op_count = 30;
     apply_plusargs();
     rounds = op_count < 1024 ? op_count : 1024;
-    start_paging(env, 4'd8, 64'h0010_0000);
-    no_backpressure(env);
-    dvl_walk_ctl::current = null;
-    pt.map(GIGA_VA, GIGA_PA, 2, FLAGS_RW);
-    slot_bytes = ((1 << 30) / rounds) & ~((1 << 16) - 1);
+    slot_bytes = start_held(env, rounds);
 
     for (int round = 0; round < rounds; round++) begin
       on_pages = !overlap && (small_pages || (mixed && round % 2 == 1));
@@ -283,11 +299,6 @@ class dvl_test_load_ahead extends dvl_test_corner_base;
       env.add(load);
     end
     add_action(env, rounds, 0);
-  endfunction
-
-  function longint completion_cycle(dvl_env env, dvl_uop op);
-    foreach (env.cpl_ops[n]) if (env.cpl_ops[n] == op) return env.cpl_cycles[n];
-    return -1;
   endfunction
 
   function void check_round(dvl_env env, int round);

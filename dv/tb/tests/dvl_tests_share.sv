@@ -24,11 +24,7 @@ endclass
 // a store held uncommitted and a younger load of bytes of the store's line that the store does not
 // write, which must complete before the store's commit, and control rounds in which the load shares
 // bytes with the store and must wait for it
-class dvl_test_line_share extends dvl_test_corner_base;
-  localparam u64_t GIGA_VA = 64'h0000_0010_4000_0000;
-  localparam u64_t GIGA_PA = 64'h0000_0000_4000_0000;
-  localparam u64_t FRAME_PA = 64'h0000_0000_0400_0000;
-  localparam int FRAMES = 8192;
+class dvl_test_line_share extends dvl_test_held_base;
 
   // cycles from the load's acceptance after which the store's commit is released regardless
   localparam int BOUND = 500;
@@ -56,7 +52,6 @@ class dvl_test_line_share extends dvl_test_corner_base;
 
   int rounds;
   int slot_bytes;
-  bit frame_used[int];
   dvl_share_round plan[$];
   dvl_random_cover coverage;
 
@@ -69,13 +64,6 @@ class dvl_test_line_share extends dvl_test_corner_base;
   int failed_apart;
   int failed_control;
   longint slowest_apart;
-
-  function u64_t new_frame(dvl_env env);
-    int slot;
-    do slot = env.rng.range(0, FRAMES - 1); while (frame_used.exists(slot));
-    frame_used[slot] = 1;
-    return FRAME_PA + (u64_t'(slot) << 12);
-  endfunction
 
   function u64_t pa_at(dvl_share_round rd, u64_t va);
     if (!rd.small_pages) return va - GIGA_VA + GIGA_PA;
@@ -636,11 +624,7 @@ class dvl_test_line_share extends dvl_test_corner_base;
     op_count = 96;
     apply_plusargs();
     rounds = op_count < 1024 ? op_count : 1024;
-    start_paging(env, 4'd8, 64'h0010_0000);
-    no_backpressure(env);
-    dvl_walk_ctl::current = null;
-    pt.map(GIGA_VA, GIGA_PA, 2, FLAGS_RW);
-    slot_bytes = ((1 << 30) / rounds) & ~((1 << 16) - 1);
+    slot_bytes = start_held(env, rounds);
     coverage = new();
 
     for (int round = 0; round < rounds; round++) begin
@@ -655,11 +639,6 @@ class dvl_test_line_share extends dvl_test_corner_base;
   endfunction
 
   // round checks
-
-  function longint completion_cycle(dvl_env env, dvl_uop op);
-    foreach (env.cpl_ops[n]) if (env.cpl_ops[n] == op) return env.cpl_cycles[n];
-    return -1;
-  endfunction
 
   function bit round_ops(dvl_env env, output dvl_uop store, output dvl_uop load, output longint load_accept);
     store = null;
