@@ -161,7 +161,7 @@ No run of `dv/tests/regress.txt` or `dv/tests/perf.txt` is listed in `dv/tests/k
 - The park queue releases its oldest ready entry from an order table written at allocation. If the ages in use ever spanned more than half the age range, which the interface's Ages rules forbid, the table could hold a cycle and the release would fall back to entry 0. The park checker asserts that the entry released is the oldest ready one. Releasing the oldest entry first raised the server gather with walks from 0.644 to 0.726 elements per cycle and moved the server line-aligned stream from 98.0% to 95.8% of the port through the testbench's random register placement, not a TLB stall (verification document, Performance). Every walk-slot waiter still wakes on each walk response, and the store port still replays a hit during a TLB fill, except on the pass-2 lines of a contiguous store that take the held page of their op.
 - `dvl_agen.v` holds about 170 lines of logic in its 812 lines of ports and generator connections.
 - The formal proofs cover the skid buffer, the AXI master, the tracker match stage, the non-idempotent sequencer, the write-back head, the op queue's order and store page records, the TLB's fences, walk discard and multiple hits, store order at the TLB load port, and the store buffer. No proof covers agen or ldal, or the TLB's translations, permission checks, signature fold and attribute table, and the park queue is proved only to carry each request's bytes and to park on stores that hold them. `dvl_tlb_order` takes the signature index that the load port reads, so only simulation checks the fold of the line. The store buffer proofs are bounded. In CI the contiguous byte proof runs to depth 10 only, because depth 12 took over ten minutes after the next store's pass 2 was overlapped with the last response. `make formal-deep` ran on the design before that change and was not rerun after it. The element proofs leave out strided segment stores, masked unit-stride segment stores and repeated indexed addresses, and do not check an element store's completion for the watched byte. Formal fault row 20 (the outstanding-transaction term of `st_aw_valid` removed) is not caught, because both paths already hold the next AW until the previous response. A change of `csr_priv`, `csr_sum` or `csr_mxr` does not discard a walk outstanding at the change, which is safe because permissions are checked at every lookup and the interface allows those changes only while `idle` is high. `dvl_tlb_flush` reads T2 registers inside `dvl_tlb_ld` and `dvl_tlb_st`, and `dvl_tlb_order` the T1, T2 and park queue registers of the load port, so a change to those stages must update their harness. The op queue proof leaves out the completion port and the range and signature checks, and two of its assumptions (a store completes only after its pass 2 has started, and ages stay within half the age space) have no simulation twin.
-- `.ci/run` took about 20 minutes with eight jobs on an eight-core machine that was also running a layout, against the aim of about half an hour.
+- `.ci/run` took about 28 minutes with eight jobs on an otherwise idle eight-core machine, against the aim of about half an hour. It has not been timed on a two-core machine.
 - The issue logic presents SFENCE.VMA only after every older op has completed and every younger op has been flushed (interface, SFENCE.VMA), so the random fences meet only squashed ops, prefetch walks and draining reads, and no test moves a writable page while ops that use it can still complete. In `random_xlate` a read-only page copied without its fence was caught by one of two seeds only.
 - Left from a reading of the store buffer: the end beat of a burst is formed by a subtract and an add that cancel, `sth_sq`, `sth_mode` and `sth_eew` reach the store buffer unused, the AW shape of single-element transactions is formed in three places, and `dvl_stb_rows.v` shares its loop variables between combinational and clocked blocks.
 
