@@ -135,6 +135,15 @@ class dvl_test_line_crowd extends dvl_test_base;
     point = aligned(env, point);
   endfunction
 
+  // fields, width and length of an op, masked in three ops of ten and from vstart > 0 in one of ten
+  function void set_body(dvl_env env, dvl_uop op, int nseg, int eew, int vl);
+    op.nf = 3'(nseg - 1);
+    op.width = dvl_op_util::eew_width(8 * eew);
+    op.vl = vl;
+    op.vm = !env.rng.chance(30);
+    if (vl > 1 && env.rng.chance(10)) op.vstart = env.rng.range(1, vl - 1);
+  endfunction
+
   function void mask_source(dvl_env env, dvl_uop op, dvl_op_item item);
     int density;
     bit [7:0] bits;
@@ -166,11 +175,7 @@ class dvl_test_line_crowd extends dvl_test_base;
     end
     op.mop = `DVL_MOP_UNIT;
     op.umop = (!op.store && env.rng.chance(25)) ? `DVL_UMOP_FF : `DVL_UMOP_UNIT;
-    op.nf = 3'(nseg - 1);
-    op.width = dvl_op_util::eew_width(8 * eew);
-    op.vl = vl;
-    op.vm = !env.rng.chance(30);
-    if (vl > 1 && env.rng.chance(10)) op.vstart = env.rng.range(1, vl - 1);
+    set_body(env, op, nseg, eew, vl);
     op.rs1 = at_end ? point - u64_t'(vl * eew * nseg) : point;
     mask_source(env, op, item);
     return 1;
@@ -212,11 +217,7 @@ class dvl_test_line_crowd extends dvl_test_base;
     end
     op.mop = `DVL_MOP_STRIDE;
     op.umop = 0;
-    op.nf = 3'(nseg - 1);
-    op.width = dvl_op_util::eew_width(8 * eew);
-    op.vl = vl;
-    op.vm = !env.rng.chance(30);
-    if (vl > 1 && env.rng.chance(10)) op.vstart = env.rng.range(1, vl - 1);
+    set_body(env, op, nseg, eew, vl);
     op.rs2 = u64_t'(stride);
     reach = stride * longint'(vl - 1);
     if (paged) op.rs1 = point;
@@ -261,13 +262,9 @@ class dvl_test_line_crowd extends dvl_test_base;
     if (!found) return 0;
     op.mop = env.rng.chance(50) ? `DVL_MOP_IDXO : `DVL_MOP_IDXU;
     op.umop = 0;
-    op.nf = 3'(nseg - 1);
-    op.width = dvl_op_util::eew_width(8 * index_eew);
     op.vsew = 3'($clog2(sew));
     op.vlmul = 3'(code);
-    op.vl = vl;
-    op.vm = !env.rng.chance(30);
-    if (vl > 1 && env.rng.chance(10)) op.vstart = env.rng.range(1, vl - 1);
+    set_body(env, op, nseg, index_eew, vl);
 
     for (int e = 0; e < vl; e++) begin
       anchor(env, cluster, point, at_end);
